@@ -61,7 +61,7 @@ Ports
    * - ``m_axi_*``
      -
      -
-     - AXI4 manager, 32-bit address, 128-bit data, 4-bit IDs: ``awid awaddr awlen[7:0] awsize[2:0] awburst[1:0] awlock awcache[3:0] awprot[2:0] awvalid awready wdata[127:0] wstrb[15:0] wlast wvalid wready bid bresp[1:0] bvalid bready arid araddr arlen arsize arburst arlock arcache arprot arvalid arready rid rdata[127:0] rresp[1:0] rlast rvalid rready``
+     - AXI4 manager, 32-bit address, 128-bit data, 5-bit IDs: ``awid awaddr awlen[7:0] awsize[2:0] awburst[1:0] awlock awcache[3:0] awprot[2:0] awvalid awready wdata[127:0] wstrb[15:0] wlast wvalid wready bid bresp[1:0] bvalid bready arid araddr arlen arsize arburst arlock arcache arprot arvalid arready rid rdata[127:0] rresp[1:0] rlast rvalid rready``
    * - ``irq_in``
      - in
      - IRQ_LINES
@@ -381,6 +381,11 @@ Boot sequence
 -------------
 
 Boot starts at reset release when ``boot_auto`` is high, or when the host sets CTRL.BOOT or CTRL.FETCH. With ``boot_auto`` or FETCH the coordinator first reads the header and the entries from BOOT_TABLE into NUM_TASKS and the task registers. Task *t* runs on core REMAP_t (identity after reset). For every task the coordinator then programs the transfer controller of its core to copy the program image to bundle 0 onwards of that core's program TCM and the data image to DATA_DST in its data TCM, and when both are done it releases the core at ENTRY. Cores without a task stay halted in state idle. When every task's core has been released, STATUS.DONE and IRQ_STATUS bit 0 are set and BOOT_CYCLES holds the cycle count. A failed transfer sets STATUS.ERROR, IRQ_STATUS bit 1 and leaves that core halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every task has ended, IRQ_STATUS bit 2.
+
+AXI4 manager
+------------
+
+The manager carries the requests of every crossbar initiator that address external memory. AWID and ARID name the initiator: core *k*'s load-store port uses ID *k*, core *k*'s transfer controller ID ``8 + k``, the host window ID 16 and the debug module ID 17. Writes of one initiator reach the bus in the initiator's order, and writes of different initiators may interleave at burst boundaries in any order. Bursts are INCR with AxSIZE 4 (16 bytes) and at most 16 beats, and never cross a 4 KB boundary. Narrow accesses of a core use one beat with WSTRB covering the accessed bytes. AxLOCK, AxCACHE and AxPROT are driven as zero. SLVERR and DECERR are passed back to the initiator: a transfer chain stops with status and an event, and a core load returns zero with a bus-error event. Up to four reads and four writes can be outstanding. While ``rst_n`` is asserted the manager drives no valid and accepts no response.
 
 Resets
 ------

@@ -177,7 +177,7 @@
 `define PG_RSP_DECERR       2'b11
 
 // axi
-`define PG_AXI_ID_W         4
+`define PG_AXI_ID_W         5
 `define PG_AXI_DW           128
 `define PG_AXI_SW           16
 `define PG_AXIL_DW          32

@@ -204,6 +204,11 @@
 `define PG_HOST_WIN_BASE    32'h0001_0000
 `define PG_HOST_WIN_BYTES   32'h0001_0000
 `define PG_ID_VALUE         32'h5047_0100
+`define PG_IDCODE           32'h1504_7001
+`define PG_IR_W             4
+`define PG_IR_IDCODE        4'b0001
+`define PG_IR_DEBUG         4'b1000
+`define PG_IR_BYPASS        4'b1111
 
 // per-core register offsets within a core block
 `define PG_CORE_CTRL        6'h00

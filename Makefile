@@ -1,0 +1,44 @@
+# top-level build and check targets; tool invocations live in tools/
+
+BUILD ?= build
+RTL_F := rtl/pg_cluster.f
+TOP := pg_cluster
+
+# shipped builds: name, parameters
+CONFIGS := default minimal maximal hetero
+PARAMS_default := NUM_CORES=4 NUM_UNITS=6 NUM_REGS=64
+PARAMS_minimal := NUM_CORES=1 NUM_UNITS=2 NUM_REGS=32
+PARAMS_maximal := NUM_CORES=8 NUM_UNITS=8 NUM_REGS=64
+PARAMS_hetero := NUM_CORES=3 NUM_UNITS=4 NUM_REGS=32 UNIT_OPS=36\'h7EF74B7EF
+
+include tools/tools.mk
+-include dv/dv.mk
+
+.PHONY: all lint elab ci clean tools-check
+
+all: lint elab test
+
+ci: tools-check lint elab test
+
+lint: $(addprefix lint-,$(CONFIGS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) lint/verilator.vlt \
+	  $(foreach p,$(PARAMS_$*),-G$(p)) > $(BUILD)/lint/verilator_$*.log 2>&1 \
+	  || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
+	slang --quiet --top $(TOP) -f $(RTL_F) $(foreach p,$(PARAMS_$*),-G $(p)) \
+	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
+	@echo "lint $*: clean"
+
+elab: $(addprefix elab-,$(CONFIGS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CHECK) --top $(TOP) $(foreach p,$(PARAMS_$*),-G $(p)) -f $(RTL_F) \
+	  > $(BUILD)/elab/elab_$*.log 2>&1 || { cat $(BUILD)/elab/elab_$*.log; exit 1; }
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+
+clean:
+	rm -rf $(BUILD)

@@ -1,40 +1,7 @@
 Interface
 =========
 
-This chapter specifies what is seen at the ports and registers of ``pg_cluster``. It is the reference for the testbench and for software.
-
-Parameters
-----------
-
-.. list-table::
-   :header-rows: 1
-
-   * - parameter
-     - default
-     - range
-     - meaning
-   * - NUM_CORES
-     - 4
-     - 1 to 8
-     - cores
-   * - NUM_UNITS
-     - 6
-     - 2 to 8
-     - units and slots per core
-   * - NUM_REGS
-     - 64
-     - 32 or 64
-     - general registers per core
-   * - UNIT_OPS
-     - default mix
-     - at least one of each operator per core
-     - ``NUM_CORES*NUM_UNITS*3`` bits, three bits per unit, unit *u* of core *k* at bit ``3*(k*NUM_UNITS+u)``: bit 0 ALU, bit 1 SHIFT, bit 2 MAC. Every unit must have its ALU bit set
-   * - IRQ_LINES
-     - 16
-     -
-     - external interrupt inputs
-
-The default mix (UNIT_OPS given as all zeros selects it) gives every unit an ALU, a shifter to units 0, 2 and ``NUM_UNITS-1``, and a multiply-accumulate operator to every unit but the last. At six units that is MAC on units 0 to 4 and SHIFT on units 0, 2 and 5. The load-store units are always the last two.
+This chapter specifies what is seen at the ports and registers of ``pg_cluster``. It is the reference for the testbench and for software, and ``include/pg_regs.h`` gives its offsets and fields to C code. The parameters of ``pg_cluster`` are listed in :doc:`overview`.
 
 Ports
 -----
@@ -55,8 +22,8 @@ Ports
      - 1
      - synchronous active-low reset of the ``clk`` domain
    * - ``s_axil_*``
-     - 
-     - 
+     -
+     -
      - AXI4-Lite subordinate, 32-bit address and data: ``awvalid awready awaddr[31:0] awprot[2:0] wvalid wready wdata[31:0] wstrb[3:0] bvalid bready bresp[1:0] arvalid arready araddr[31:0] arprot[2:0] rvalid rready rdata[31:0] rresp[1:0]``
    * - ``m_axi_*``
      -
@@ -87,12 +54,12 @@ Ports
      - 32
      - sampled with ``boot_auto``: reset value of BOOT_TABLE
 
-Every input except ``irq_in`` and the JTAG pins is sampled on the rising edge of ``clk``. Every output except ``jtag_tdo`` comes from a register.
+Every input except ``irq_in`` and the JTAG pins is sampled on the rising edge of ``clk``. Every output except ``jtag_tdo`` comes from a register. Both AXI ports follow the AXI valid and ready rules: a valid signal never waits for its ready, and a payload holds while valid is high and ready low. The ready and response-ready outputs may be low for any number of cycles.
 
 Cluster address map
 -------------------
 
-Every initiator (a core's load-store unit, a core's transfer controller, the host window and the debug module) sees the same map, except for the own-TCM alias.
+Every initiator (a core's load-store unit, a core's repair port, the host window and the debug module) sees the same map, except for the own-TCM alias.
 
 .. list-table::
    :header-rows: 1
@@ -107,6 +74,8 @@ Every initiator (a core's load-store unit, a core's transfer controller, the hos
      - data TCM of the core that runs task *t*, through the remap table
    * - ``0x2000_0000 + k * 0x10_0000``, ``PTCM_DEPTH * 32`` bytes
      - program TCM of core *k*, bundle *b* at offset ``32*b``
+   * - ``0x2008_0000 + k * 0x10_0000``, ``PTCM_DEPTH * 4`` bytes
+     - fallback marks of core *k*'s program TCM, bundle *b*'s mark in bit 0 of the word at offset ``4*b``, other bits zero
    * - ``0x3000_0000`` .. ``0x3000_FFFF``
      - cluster control registers (the register block below)
    * - ``0x4000_0000`` .. ``0xFFFF_FFFF``
@@ -114,17 +83,30 @@ Every initiator (a core's load-store unit, a core's transfer controller, the hos
    * - anything else, and windows of cores or tasks that do not exist
      - DECERR
 
-Data TCM words are 32 bits. A write through the crossbar into a data TCM must have whole-word strobes: each group of four strobe bits is all ones or all zeros. A write with a partial word strobe writes nothing and answers SLVERR. A program TCM bundle is written when its last 16-byte half arrives (the half that holds slot ``NUM_UNITS-1``). The halves must be written in ascending order with all strobes set, the low half first, and a write that breaks this rule answers SLVERR and writes nothing. A program TCM write clears the bundle's fallback mark. Program TCM reads return the stored slots and zero above the last slot.
+Data TCM words are 32 bits. A write through the crossbar into a data TCM must have whole-word strobes: each group of four strobe bits is all ones or all zeros. A write with a partial word strobe writes nothing and answers SLVERR. A read that meets an uncorrectable word answers SLVERR with the raw data (:doc:`memory`).
+
+A program TCM bundle is written when its last 16-byte half arrives (the half that holds slot ``NUM_UNITS-1``). The halves must be written in ascending order with all strobes set, the low half first, and the high half is accepted only when the previous write to this program TCM was the low half of the same bundle from the same initiator. A write that breaks these rules answers SLVERR and writes nothing. At four units or fewer the low half holds every slot, so a low-half write writes the bundle and a high-half write is accepted and ignored. A program TCM write clears the bundle's fallback mark. Program TCM reads return the stored slots and zero above the last slot. A mark word is written with all four strobes set, and any other strobe pattern answers SLVERR.
 
 Host interface
 --------------
 
-The AXI4-Lite port reaches the register block at offsets ``0x0000`` .. ``0xFFFF`` and a window into the cluster map at ``0x0001_0000`` .. ``0x0001_FFFF``. A window access goes to cluster address ``WIN_BASE + offset`` as a 32-bit access with the same strobes. Any other address answers DECERR. A window access that the target refuses answers SLVERR or DECERR as the target does. ``awready``, ``wready`` and ``arready`` are low while ``rst_n`` is asserted. The port handles one read and one write at a time, and a write whose address and data arrive in different cycles is accepted.
+The AXI4-Lite port reaches the register block at offsets ``0x0000`` .. ``0xFFFF`` and a window into the cluster map at ``0x0001_0000`` .. ``0x0001_FFFF``. A window access goes to cluster address ``WIN_BASE + offset`` as a 32-bit access with the same strobes, and it waits for the target's answer. Any other address answers DECERR. A window access that the target refuses answers SLVERR or DECERR as the target does. ``awprot`` and ``arprot`` are ignored.
+
+The port handles one read and one write at a time, and a write whose address and data arrive in different cycles is accepted. A register write takes only the bytes whose strobes are set. When a read and a write are accepted in the same cycle, the write takes effect first.
+
+AXI4 manager
+------------
+
+The manager carries the requests of every crossbar initiator that address external memory. AWID and ARID name the initiator: core *k*'s load-store port uses ID *k*, core *k*'s repair port ID ``8 + k``, the host window ID 16 and the debug module ID 17. The coordinator reads the task table through the host window initiator, so those reads carry ID 16.
+
+Bursts are INCR with AxSIZE 4 (16 bytes) and at most 16 beats, and never cross a 4 KB boundary. Narrow accesses of a core or of the host window use one beat with WSTRB covering the accessed bytes, and AxADDR is the address of the first accessed byte. AxLOCK, AxCACHE and AxPROT are driven as zero. The write data of a burst is never driven before its address, and the bursts' data follow the order of their addresses without interleaving.
+
+Writes of one initiator reach the bus in the initiator's order, and writes of different initiators may interleave at burst boundaries in any order. Up to four reads and four writes can be outstanding. Read data of different IDs may return in any order and interleaved, and responses are routed back by ID. SLVERR and DECERR are passed back to the initiator: a transfer chain stops with status and an event, and a core load returns zero with a bus-error event. While ``rst_n`` is asserted the manager drives no valid and accepts no response.
 
 Register block
 --------------
 
-Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``0x0`` on the host port). Access types: RO read-only, RW read-write, W1S write one to set, W1C write one to clear. Writes to RO registers are ignored and answer OKAY. Reads of unused offsets inside the block return zero.
+Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``0x0`` on the host port). Access types: RO read-only, RW read-write, W1S write one to set, W1C write one to clear, WO write-only (reads return zero). Writes to RO registers are ignored and answer OKAY. Reads of unused offsets inside the block return zero. Counters are 32 bits, count from reset and wrap. When the hardware sets a W1C bit in the cycle the host clears it, the bit stays set. Some writes are refused as listed under access rights below.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +130,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - CTRL
      - W1S
      - 0
-     - [0] BOOT: start the boot sequence from the task table held in the task registers. [1] FETCH: start boot by first fetching the task table from BOOT_TABLE
+     - [0] BOOT: start the boot sequence from the task table held in the task registers. [1] FETCH: start boot by first fetching the task table from BOOT_TABLE. Ignored while STATUS.BUSY is set. FETCH wins when both are written
    * - 0x00C
      - STATUS
      - RO
@@ -158,7 +140,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] boot done, [1] boot error, [2] all tasks ended, [3] core exception, [4] ECC uncorrectable, [5] bus error
+     - [0] boot done, [1] boot error, [2] all tasks ended, [3] core exception, [4] ECC uncorrectable, [5] bus error, [6] firewall refusal
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -183,7 +165,37 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - BOOT_CYCLES
      - RO
      - 0
-     - cycles from the start of boot until the last core was released
+     - cycles from the start of boot until the cores were released
+   * - 0x028
+     - REPAIR_CFG
+     - RW
+     - 0x3
+     - [0] SELFTEST: run self-test at boot. [1] REBIND: run the engine at boot
+   * - 0x02C
+     - COORD
+     - RO
+     - 0
+     - [2:0] MASTER core, [3] MASTER_VALID, [6:4] PHASE (0 idle, 1 local, 2 barrier and election, 3 global, 4 released), [11:8] SPARES (cores with DIAG_DONE and no task at release), [15:12] ELECTIONS (saturates at 15)
+   * - 0x030
+     - BARRIER_LIMIT
+     - RW
+     - 0x0002_0000
+     - cycles from the start of boot until the barrier ends without waiting for more reports
+   * - 0x034
+     - WATCHDOG_LIMIT
+     - RW
+     - 0x0000_4000
+     - cycles without progress after which the repair master loses its role
+   * - 0x038
+     - FW_ADDR
+     - RO
+     - 0
+     - address of the last refused write
+   * - 0x03C
+     - FW_INFO
+     - RO, [31] W1C
+     - 0
+     - [4:0] initiator of the last refused write, numbered as the AXI IDs, [15:8] refusals (saturates at 255), [31] VALID. Clearing VALID also clears the count
    * - 0x040 + 4*k
      - UNIT_OPS_k
      - RO
@@ -199,13 +211,33 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - RW
      - t
      - [2:0] core that runs task *t*
+   * - 0x240 + 4*t
+     - TASK_STATE_t
+     - RO
+     - 0
+     - [2:0] PROGRESS (0 none, 1 program loaded, 2 data loaded, 3 rebound, 4 released), [4] UNASSIGNED
    * - 0x400 + 64*k
      - CORE_k block
      -
      -
      - below
+   * - 0x600 + 4*s
+     - IRQ_ROUTE_s
+     - RW
+     - 0
+     - interrupt source *s* (0 to 31): [2:0] TASK, [3] ENABLE, [7:4] PRIORITY
+   * - 0x680
+     - IRQ_PENDING
+     - W1C
+     - 0
+     - bit *s* set while source *s* is pending
    * - 0x800 + 32*k
      - XFER_k block
+     -
+     -
+     - below
+   * - 0x1000 + 256*k
+     - REPAIR_k block
      -
      -
      - below
@@ -259,12 +291,12 @@ Per-core registers, at ``0x400 + 64*k``:
      - BUNDLES
      - RO
      - 0
-     - bundles issued
+     - bundles issued, a split bundle counted once
    * - 0x20
      - INTERLOCK
      - RO
      - 0
-     - cycles a bundle waited in decode
+     - cycles a bundle waited in decode for an interlock, router waits excluded
    * - 0x24
      - HOLD_BANK
      - RO
@@ -301,7 +333,7 @@ Per-core registers, at ``0x400 + 64*k``:
      - 0
      - [0] uncorrectable seen, [1] bus error seen
 
-State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task).
+State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. START on a running core is ignored. START and HALT take effect at an eligible bundle boundary (:doc:`isa`, interrupts).
 
 Transfer controller registers, at ``0x800 + 32*k``:
 
@@ -322,7 +354,7 @@ Transfer controller registers, at ``0x800 + 32*k``:
      - CTRL
      - W1S
      - 0
-     - [0] START
+     - [0] START, ignored while BUSY
    * - 0x08
      - STATUS
      - RO
@@ -334,10 +366,125 @@ Transfer controller registers, at ``0x800 + 32*k``:
      - 0
      - address of the failing access
 
+Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - FMAP_OP
+     - RW
+     - 0
+     - operator fault bits
+   * - 0x04
+     - FMAP_MUX
+     - RW
+     - 0
+     - read-port mux fault bits
+   * - 0x08 + 4*c
+     - FMAP_PATH_c
+     - RW
+     - 0
+     - forwarding-path fault bits into consumer unit *c*, *c* = 0 to 7
+   * - 0x40
+     - DEFECT
+     - RO
+     - 0
+     - [0] ALU, [1] SHIFT, [2] MAC, [3] MEM class healthy (from the fault map and the mix), [8] DIAG_DONE, [9] KAT_PASS, [10] PORT_PASS, [11] GUARD_PASS
+   * - 0x44
+     - ROUTER
+     - RW
+     - 0
+     - [0] DELAY_ONLY: 0 reroute and split, 1 delay only
+   * - 0x48
+     - REROUTES
+     - RO
+     - 0
+     - operations moved to another unit by the router
+   * - 0x4C
+     - FALLBACK_CYCLES
+     - RO
+     - 0
+     - cycles added by the router (later issue cycles of split bundles, forwarding waits)
+   * - 0x50
+     - FALLBACK_UNMARKED
+     - RO
+     - 0
+     - the part of FALLBACK_CYCLES spent on bundles without the fallback mark
+   * - 0x54
+     - ENGINE_MARKED
+     - RO
+     - 0
+     - bundles marked by the engine's last run
+   * - 0x58
+     - ENGINE_CYCLES
+     - RO
+     - 0
+     - cycles of the engine's last run
+   * - 0x5C
+     - SELFTEST_CYCLES
+     - RO
+     - 0
+     - cycles of the last self-test and diagnosis
+   * - 0x60
+     - KEY
+     - WO
+     - 0
+     - key sequence of the guard: ``0x4B45_5931`` then ``0x4B45_5932``, with no other KEY write between
+   * - 0x64
+     - REPAIR_CTRL
+     - W1S
+     - 0
+     - [0] SELFTEST, [1] REBIND, ignored while REPAIR_STATUS.BUSY is set
+   * - 0x68
+     - REPAIR_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] SELFTEST_DONE, [2] REBIND_DONE, [3] REBIND_ERROR
+   * - 0x6C
+     - REBIND_LEN
+     - RW
+     - 0
+     - [10:0] bundles from bundle 0 rebound by REPAIR_CTRL.REBIND, at most PTCM_DEPTH
+
+Access rights
+-------------
+
+The region firewall checks every crossbar request before arbitration, and the same rules apply to the host's direct register accesses. No read is refused, so every initiator may read whatever the address map lets it reach. A refused write is dropped, answers DECERR, is logged in FW_ADDR and FW_INFO, and raises IRQ_STATUS bit 6. Writes are accepted as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - accepted from
+   * - data TCM words below 0xFF00
+     - every initiator
+   * - defect record of core *k* (data TCM bytes 0xFF00 to 0xFFFF)
+     - core *k*'s load-store port and repair port, the host, the debug module
+   * - program TCM and fallback marks of core *k*
+     - the host and the debug module while core *k* is halted and no boot runs. Core *k*'s repair port with privilege for it. The master's repair port during the global phase
+   * - FMAP words of core *k*
+     - core *k*'s repair port from the start of boot until it reports. The host and the debug module while core *k* is halted and no boot runs
+   * - KEY of core *k*
+     - core *k*'s repair port
+   * - TASK, NUM_TASKS, BOOT_TABLE, REMAP, REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, CORE_k CTRL and ENTRY, XFER_k DESC and CTRL, ROUTER, REPAIR_CTRL, REBIND_LEN
+     - the host and the debug module while no boot runs. ROUTER, REPAIR_CTRL and REBIND_LEN of core *k* also need core *k* halted
+   * - other RW, W1S and W1C registers
+     - the host and the debug module
+   * - external memory
+     - every initiator
+
+A core's load-store port writes nothing in the register block. Core *k*'s repair port works with the rights of whatever started it. A transfer or rebinding started by the host through XFER_k or REPAIR_CTRL has the host's rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
+
 Transfer descriptors
 --------------------
 
-A descriptor is four 32-bit words at a 16-byte aligned cluster address: word 0 source address, word 1 destination address, word 2 length in bytes, word 3 next descriptor address (zero ends the chain). Source, destination and length are multiples of 16. A length of zero moves nothing. A program TCM destination takes 32 bytes per bundle, so a program image in memory is stored with 32 bytes per bundle too. An error stops the chain: STATUS gets ERROR with the response code, ERR_ADDR the failing address, and the coordinator sees the failure.
+A descriptor is four 32-bit words at a 16-byte aligned cluster address: word 0 source address, word 1 destination address, word 2 length in bytes, word 3 next descriptor address (zero ends the chain). Source, destination and length are multiples of 16, and a descriptor that breaks this stops the chain with response code SLVERR and the descriptor's address in ERR_ADDR. A length of zero moves nothing. A program TCM destination takes 32 bytes per bundle, so a program image in memory is stored with 32 bytes per bundle too. The controller reads and writes in bursts of at most 16 beats that never cross a 4 KB boundary, and writes the destination in ascending address order. An error response, a firewall refusal or uncorrectable data stops the chain: STATUS gets ERROR with the response code, ERR_ADDR the failing address, and the coordinator sees the failure.
 
 Task table
 ----------
@@ -355,7 +502,7 @@ A task entry is eight 32-bit words:
      - cluster address of the program image, 32 bytes per bundle
    * - 1
      - PROG_LEN
-     - bundles in the image, loaded to bundle 0 onwards
+     - bundles in the image, loaded to bundle 0 onwards, at most PTCM_DEPTH
    * - 2
      - DATA_ADDR
      - cluster address of the data image
@@ -375,19 +522,76 @@ A task entry is eight 32-bit words:
      - FLAGS
      - reserved, zero
 
-In memory the table starts with a header word holding the number of tasks, followed by three reserved words, and task *t*'s entry starts at byte ``16 + 32*t``.
+In memory the table starts with a header word holding the number of tasks, followed by three reserved words, and task *t*'s entry starts at byte ``16 + 32*t``. A task whose entry breaks the limits above is marked unassigned. A header with more tasks than NUM_CORES, REMAP entries of the tasks that name one core twice or a core that does not exist, or an error response while the table is read end boot at once with STATUS.ERROR.
 
 Boot sequence
 -------------
 
-Boot starts at reset release when ``boot_auto`` is high, or when the host sets CTRL.BOOT or CTRL.FETCH. With ``boot_auto`` or FETCH the coordinator first reads the header and the entries from BOOT_TABLE into NUM_TASKS and the task registers. Task *t* runs on core REMAP_t (identity after reset). For every task the coordinator then programs the transfer controller of its core to copy the program image to bundle 0 onwards of that core's program TCM and the data image to DATA_DST in its data TCM, and when both are done it releases the core at ENTRY. Cores without a task stay halted in state idle. When every task's core has been released, STATUS.DONE and IRQ_STATUS bit 0 are set and BOOT_CYCLES holds the cycle count. A failed transfer sets STATUS.ERROR, IRQ_STATUS bit 1 and leaves that core halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every task has ended, IRQ_STATUS bit 2.
+Boot starts in the first cycle after reset release when ``boot_auto`` is high, or when the host sets CTRL.BOOT or CTRL.FETCH. STATUS.BUSY is set and DONE and ERROR are cleared. With ``boot_auto`` or FETCH the coordinator first reads the header and the entries from BOOT_TABLE into NUM_TASKS and the task registers. Task *t* starts on core REMAP_t (identity after reset).
 
-AXI4 manager
-------------
+The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle.
 
-The manager carries the requests of every crossbar initiator that address external memory. AWID and ARID name the initiator: core *k*'s load-store port uses ID *k*, core *k*'s transfer controller ID ``8 + k``, the host window ID 16 and the debug module ID 17. Writes of one initiator reach the bus in the initiator's order, and writes of different initiators may interleave at burst boundaries in any order. Bursts are INCR with AxSIZE 4 (16 bytes) and at most 16 beats, and never cross a 4 KB boundary. Narrow accesses of a core use one beat with WSTRB covering the accessed bytes. AxLOCK, AxCACHE and AxPROT are driven as zero. SLVERR and DECERR are passed back to the initiator: a transfer chain stops with status and an event, and a core load returns zero with a bus-error event. Up to four reads and four writes can be outstanding. While ``rst_n`` is asserted the manager drives no valid and accepts no response.
+Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer makes its core self-repair failed, and its task is rebound to another core. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2.
+
+Interrupts
+----------
+
+The interrupt controller has 32 sources. Sources 0 to ``IRQ_LINES-1`` are the ``irq_in`` lines, and a rising edge after the synchroniser makes a line pending. Source ``16 + 2*k`` is core *k*'s bus-error event and source ``17 + 2*k`` its uncorrectable-error event. Other sources never become pending. The same events also set IRQ_STATUS bits 4 and 5 for the host.
+
+IRQ_ROUTE_s routes source *s* to task TASK, and so to the core that runs it through the remap table. Among the pending and enabled sources routed to a running core's task, the one with the highest PRIORITY is offered to the core, the lowest source number first on a tie. When the core takes it (:doc:`isa`), its pending bit is cleared and the core continues at ``VBASE + 4*(s+1)``. A source routed to a task whose core is not running stays pending.
+
+Debug port
+----------
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. After Test-Logic-Reset, entered by ``jtag_trst_n`` or by five ``jtag_tck`` cycles with ``jtag_tms`` high, IDCODE is selected. Capture-IR loads 0001. ``jtag_tdo`` is driven low outside the Shift-IR and Shift-DR states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instruction
+     - code
+     - data register
+   * - IDCODE
+     - 0001
+     - 32 bits, 0x1504_7001 (version 1, part number 0x5047, manufacturer field zero)
+   * - DEBUG
+     - 1000
+     - debug access register of the debug module. Its length and format are not yet specified, and tests must not rely on them
+   * - BYPASS
+     - 1111
+     - 1 bit, captures 0
+   * - any other code
+     -
+     - BYPASS
+
+The debug module is a crossbar initiator with the host's rights. While ``rst_n`` is asserted it answers every debug access busy.
 
 Resets
 ------
 
-``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: AXI4-Lite ready signals are low and the AXI4 manager drives no valid. After release every data TCM writes zero with valid check bits to all its words, which takes 4,096 cycles, so that a sub-word store never merges into an uninitialised word. Accesses to a data TCM wait until this is done, and boot waits for it. Program TCMs keep their contents. ``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug crossing, and does not disturb the cores.
+``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: the AXI4-Lite ready signals are low, and the AXI4 manager drives no valid and accepts no response. The testbench resets its AXI partners with it, because the cluster neither completes nor expects a transfer begun before the reset. In the first cycle after release every port may accept a transfer. The data TCMs are then initialised (:doc:`memory`), and accesses to them wait until that is done. Program TCMs and their marks keep their contents. The TAP keeps its state.
+
+``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug access in flight is aborted. The clock side then discards the responses still owed to the aborted access and answers busy until none remain.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - the host and the coordinator on a boot register (TASK, REMAP, CORE CTRL, FMAP and the others in the rights table)
+     - the host's write is refused while boot runs
+   * - a hardware set and a host clear of one W1C bit in one cycle
+     - the bit stays set
+   * - a host read and a host write accepted in one cycle
+     - the write first
+   * - two initiators on one address of any target
+     - order free, each beat atomic, responses in order per initiator
+   * - an external read or write and the core's fetch on one program TCM
+     - the external access takes the port, and the fetch waits one cycle
+   * - high halves of a program TCM bundle from two initiators
+     - only the one that follows its own low half is accepted
+   * - data TCM accesses
+     - as listed in :doc:`memory`

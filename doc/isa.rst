@@ -1,12 +1,12 @@
 Instruction set
 ===============
 
-A Pergola-DSP core issues one bundle per cycle. A bundle holds one 32-bit operation per functional unit, so it is ``32 * NUM_UNITS`` bits wide. Slot *i* occupies bits ``32*i+31 .. 32*i`` and carries the operation for unit *i*. In the cluster address map every bundle takes 32 bytes, whatever NUM_UNITS is: slot *i* sits at byte offset ``4*i`` and the bytes above the last slot read as zero and are ignored on write.
+A Pergola-DSP core issues one bundle per cycle. A bundle holds one 32-bit operation per functional unit, so it is ``32 * NUM_UNITS`` bits wide. Slot *i* occupies bits ``32*i+31 .. 32*i`` and carries the operation for unit *i*. In the cluster address map every bundle takes 32 bytes, whatever NUM_UNITS is: slot *i* sits at byte offset ``4*i``, and the bytes above the last slot read as zero and are ignored on write.
 
 Execution model
 ---------------
 
-Semantics are sequential at bundle granularity. Every operation of a bundle reads its operands (registers, predicates, accumulators, memory) as they were after the previous bundle, and then all of its writes take effect together. A result is visible to every later bundle. The hardware interlocks, so a program never observes pipeline timing except through cycle counts and the two branch delay slots.
+Semantics are sequential at bundle granularity. Every operation of a bundle reads its operands (registers, predicates, accumulators, memory) as they were after the previous bundle, and then all of its writes take effect together. A result is visible to every later bundle. The hardware interlocks, so a program never observes pipeline timing except through cycle counts and the two branch delay slots. Rerouting, splitting and rebinding by the repair hardware never change these semantics.
 
 Architectural state of a core:
 
@@ -33,9 +33,12 @@ Architectural state of a core:
      - level 1 is the inner loop
    * - EPC, CAUSE
      - 10 bits, 4 bits
-     - written by an exception
+     - written when the core takes an exception or an interrupt
+   * - interrupt mask
+     - 1 bit
+     - set from interrupt entry until the RETI that ends the handler
 
-All registers, predicates and accumulators reset to zero. Nothing relies on that for correctness of the shipped tests, because programs initialise what they use.
+Registers, predicates and accumulators reset to zero, and boot self-test leaves them with unspecified values. Programs initialise what they use.
 
 Latencies
 ---------
@@ -47,7 +50,7 @@ A bundle that reads a result earlier than the latency below waits in decode. Han
 
    * - producer
      - latency
-   * - ALU and SHIFT results, compare into predicate (for predicated operations)
+   * - ALU and SHIFT results, CALL's link register, compare into predicate (for predicated operations)
      - 1
    * - MUL and ACCRD results
      - 2
@@ -58,9 +61,9 @@ A bundle that reads a result earlier than the latency below waits in decode. Han
    * - compare into a predicate, read by a control operation
      - 3
    * - any register write, read by JR or LOOPR
-     - until the write is done: 4 after ALU, SHIFT, MUL and ACCRD results, 5 after loads
+     - until the write is done: 4 after ALU, SHIFT, MUL, ACCRD and CALL results, 5 after loads
 
-Multi-cycle operation rule: a load writes its unit's register write port one cycle later than the other classes. A load-store unit that issued a load in one issue cycle cannot take a register-writing operation in the next issue cycle. The hardware holds the bundle in decode for one cycle when this happens.
+Multi-cycle operation rule: a load writes its unit's register write port one cycle later than the other classes. A load-store unit that issued a load in one issue cycle cannot take an operation that writes a general register (other than a load) in the next issue cycle. The hardware holds the bundle in decode for one cycle when this happens.
 
 Slot format
 -----------
@@ -105,9 +108,38 @@ Slot format
      - shamt
      - shift amount or saturation width
 
-A slot of class 0 is a NOP whatever its other bits are. The all-zero word is the canonical NOP. An operation whose predicate test fails has no effect at all: no register, predicate, accumulator, memory or control state changes. Fields that an operation does not use are ignored.
+A slot of class 0 is a NOP whatever its other bits are. The all-zero word is the canonical NOP. An operation whose predicate test fails has no effect at all: no register, predicate, accumulator, memory or control state changes. An operation with ``pred = 0`` and ``sense = 0`` is unpredicated. With ``pred = 0`` and ``sense = 1`` it never executes, but it still occupies its slot. Fields that an operation does not use are ignored.
 
 In the tables, ``sx(x)`` is sign extension to the operand width, ``lo(x)`` is bits 15:0 and ``hi(x)`` bits 31:16.
+
+Register operands
+-----------------
+
+Each unit has two operand inputs, A and B, each fed by its own read port and read-port mux. The table gives the register each operation reads through them. Immediates enter after the read-port mux and need no mux. The fault-aware router and the rebinding engine use this table to decide which muxes and forwarding paths an operation needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operations
+     - operand A
+     - operand B
+   * - ALU register forms ADD to MAXU and CMP, SHIFT with register amount, MUL, MAC, MSU, MACZ
+     - ``ra``
+     - ``rb``
+   * - MOV, ADDI, ANDI, ORI, CMPI, SHIFT with immediate amount, SAT, ACCWR, loads
+     - ``ra``
+     - none
+   * - MOVHI
+     - ``rd``
+     - none
+   * - stores
+     - ``ra`` (address)
+     - ``rd`` (data)
+   * - MOVI, MFSR, ACCRD, every CTRL operation
+     - none
+     - none
+
+JR and LOOPR read ``ra`` through a dedicated control read port in decode, not through unit 0's operand inputs.
 
 ALU class (1)
 -------------
@@ -149,7 +181,7 @@ Register-form functions: 0 ADD, 1 SUB (``ra - rb``), 2 AND, 3 OR, 4 XOR, 5 ANDN 
 
 Compare conditions: 0 EQ, 1 NE, 2 LT, 3 GE (signed), 4 LTU, 5 GEU (unsigned). Conditions 6 and 7 are illegal. For CMP and CMPI, ``rd`` is not a register and is not checked against NUM_REGS.
 
-Special registers read by MFSR: 0 core index, 1 task index of the core (from the remap table), 2 EPC, 3 CAUSE, 4 low 32 bits of the core's cycle counter. Other indices read as zero.
+Special registers read by MFSR, indexed by the 6-bit ``ra`` field: 0 core index, 1 task index of the core (from the remap table), 2 EPC, 3 CAUSE, 4 low 32 bits of the core's cycle counter (CYCLES in the core's register block). Other indices read as zero. For MFSR the ``ra`` field is not a register and is not checked against NUM_REGS.
 
 SHIFT class (2)
 ---------------
@@ -242,12 +274,12 @@ Memory operations are legal only in the two load-store slots, which are the last
      - STB
      - ``mem8 = r[rd][7:0]``
 
-Within a bundle, loads see memory as it was before the bundle's stores. Two stores of one bundle to overlapping bytes take effect in slot order, so the higher slot's bytes win. Addresses below 0x0001_0000 name the core's own data TCM. Any other address goes through the crossbar to the cluster address map (doc/interface.rst), and the pipeline holds until it is answered. A remote load that gets an error response returns zero and raises the core's bus-error event.
+Within a bundle, loads see memory as it was before the bundle's stores. Two stores of one bundle to overlapping bytes take effect in slot order, so the higher slot's bytes win. Addresses below 0x0001_0000 name the core's own data TCM. Any other address goes through the crossbar to the cluster address map (:doc:`interface`), and the pipeline holds until it is answered. A remote load that gets an error response returns zero and raises the core's bus-error event. A remote store that gets an error response writes nothing and raises the same event. Stores of a halfword or a byte to a data TCM through the crossbar are refused, because the data TCM's external port takes whole words only.
 
 CTRL class (5)
 --------------
 
-Control operations are legal only in slot 0. They are resolved in decode. A control operation waits in decode until every older write of its predicate has been done, and JR and LOOPR also wait until every older write of ``ra`` has been done. BR, LOOP, RETI and HALT use none of unit 0's register ports, so unit 0 is idle under them. CALL, JR and LOOPR use unit 0's ports.
+Control operations are legal only in slot 0. They are resolved in decode. A control operation waits in decode until every older write of its predicate has been done, and JR and LOOPR also wait until every older write of ``ra`` has been done. BR, LOOP, RETI and HALT use none of unit 0's register ports, so unit 0 is idle under them. CALL writes its link register through unit 0, and JR and LOOPR count as using unit 0 as well, so unit 0 is busy under those three.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +304,7 @@ Control operations are legal only in slot 0. They are resolved in decode. A cont
      - as LOOP with the count from ``ra[15:0]``
    * - 5
      - RETI
-     - branch to EPC
+     - branch to EPC, and clear the interrupt mask when the branch takes effect
    * - 6
      - HALT
      - stop the core
@@ -280,7 +312,7 @@ Control operations are legal only in slot 0. They are resolved in decode. A cont
      - illegal
      -
 
-Here ``pc`` is the bundle address of the control operation. Targets wrap modulo PTCM_DEPTH.
+Here ``pc`` is the bundle address of the control operation. Targets wrap modulo PTCM_DEPTH. CALL writes ``(pc + 3) mod PTCM_DEPTH``, zero-extended to 32 bits. LOOPR takes its level from bit 21 and its end offset from bits 9:0 like LOOP.
 
 Branches (BR, CALL, JR, RETI) have two exposed delay slots. The two bundles that follow the branch in execution order always execute, and then execution continues at the target. Execution order includes loop-backs, so a loop end inside a delay slot loops back as usual and the loop's first bundle is then a delay slot. A branch in a delay slot of another branch is legal: its own target follows its own two delay slots, so the sequence is branch A, slot, slot (which is B's first slot), target of A (B's second slot), target of B.
 
@@ -300,15 +332,41 @@ Illegal bundles and the exception
 
 A bundle is illegal when any of its slots has
 
-* class 6 or 7, or an op or fn marked illegal above,
+* class 6 or 7, or an op, fn or compare condition marked illegal above,
 * a register field that the operation uses at or above NUM_REGS,
 * a CTRL operation outside slot 0 or a MEM operation outside the two load-store slots,
-* an ALU, SHIFT or MAC operation in a slot whose unit does not have that operator in the core's operator mix, or
+* an ALU, SHIFT or MAC operation in a slot whose unit does not have that operator in the core's operator mix,
+* a LOOP or LOOPR with an end offset below 3, or
 * a destination that another operation of the bundle also writes (general registers, including CALL's ``rd`` and load destinations; predicates; accumulators).
 
-An illegal bundle has no effect. The exception is precise: every older bundle completes, no younger one executes, a pending branch is dropped and loop state is left as it was after the previous bundle. EPC receives the illegal bundle's address, CAUSE receives 1, and execution continues at the core's vector base (a per-core register, doc/interface.rst). RETI returns to EPC.
+The check uses the slot position as fetched. Faults and the fault map never make a bundle illegal.
+
+An illegal bundle has no effect. The exception is precise: every older bundle completes, no younger one executes, a pending branch is dropped and loop state is left as it was after the previous bundle. EPC receives the illegal bundle's address, CAUSE receives 1, and execution continues at the core's vector base (VBASE in the core's register block). The interrupt mask is not changed. RETI returns to EPC.
+
+Interrupts
+----------
+
+The interrupt controller (:doc:`interface`) delivers at most one pending interrupt to a core at a time. The core takes it at the next bundle boundary that is eligible: not directly after a branch or after its first delay slot, not between the issue cycles of a split bundle, and not while the interrupt mask is set or the core is halted. Taking interrupt source *s* works like a branch with no delay slots: EPC receives the address of the next bundle that would have executed (after the loop rules above), CAUSE receives 2 for a bus-error source and 4 for any other source, the interrupt mask is set, and execution continues at ``VBASE + 4*(s+1)`` modulo PTCM_DEPTH. Loop state is kept, so a handler must not set up a loop level that the interrupted code has active. The mask is cleared when the RETI that ends the handler takes effect, after its two delay slots.
+
+A bundle whose operation class has no healthy unit in the core is not issued. The core halts before it with CAUSE 3 and EPC set to its address (:doc:`repair`).
+
+.. list-table::
+   :header-rows: 1
+
+   * - CAUSE
+     - meaning
+   * - 0
+     - none since reset
+   * - 1
+     - illegal bundle
+   * - 2
+     - bus-error interrupt
+   * - 3
+     - unrepairable fault, core halted
+   * - 4
+     - other interrupt
 
 Program convention
 ------------------
 
-The first two bundles of a basic block carry no forwarded dependency: neither reads a register that the last three bundles executed before the block was entered write. Loop bodies and branch targets start basic blocks. The hardware stays correct without the convention, but the program rebinding engine relies on it for performance.
+The first two bundles of a basic block carry no forwarded dependency: neither reads a register that the last three bundles executed before the block was entered write (thesis on hierarchical software-based repair of VLIW multicore systems, section 4.2.1). Loop bodies and branch targets start basic blocks. The hardware stays correct without the convention, but the program rebinding engine relies on it for performance.

@@ -1,0 +1,147 @@
+Pipeline
+========
+
+A core has a seven-stage pipeline. Two fetch stages read the program TCM, decode makes all issue decisions, and from register read onwards a bundle moves through the execution stages in lockstep. A bundle *issues* when it leaves ID for RR. A bundle that the router splits issues in more than one cycle (:doc:`repair`).
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - IF1
+     - next bundle address (sequential, loop back, branch target, interrupt vector, debug), program TCM access
+   * - IF2
+     - bundle and fallback mark from the TCM, predecode of operation classes, illegal-bundle check, static capability of each slot's operation on each unit
+   * - ID
+     - interlocks, control operations and branch resolution through the control read port, fault-aware routing (reroute, split, wait), issue
+   * - RR
+     - register-file read through the executing unit's two read ports, predicate read
+   * - EX1
+     - operand select through the read-port mux and the forwarding network, ALU and shifter results into the result register, compare results into the predicate file, multiply, address generation into a register, store-data encoding
+   * - EX2
+     - accumulate and accumulator write, ACCRD read-out, bank arbitration and RAM access, register-file write of ALU, SHIFT, MUL and ACCRD results and of CALL's link
+   * - EX3
+     - load data from the RAM, SECDED correction, alignment, register-file write of load results, merge of sub-word stores
+
+The cycle in which each result becomes architectural, for a bundle that issues at the end of cycle *t* (it is in ID during *t*) and meets no hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - write
+     - written at the end of
+   * - predicate (CMP, CMPI)
+     - *t+2* (EX1)
+   * - general register from ALU, SHIFT, MUL, ACCRD, CALL link
+     - *t+3* (EX2)
+   * - accumulator
+     - *t+3* (EX2)
+   * - general register from a load
+     - *t+4* (EX3)
+
+The register file returns a value in RR only if it was written in an earlier cycle. The same holds for the predicate file in EX1 and for the accumulator file in EX2, so a chain of accumulates into one accumulator runs at one per cycle on any units. The latencies in :doc:`isa` follow from this table and the forwarding paths below.
+
+Forwarding
+----------
+
+Every producer unit has two forwarding paths into each operand input of each unit (thesis on hierarchical software-based repair of VLIW multicore systems, section 3.1):
+
+* The **result path** is the unit's EX1 result register. It carries ALU and SHIFT results and CALL's link value to the operation that issues in the next cycle.
+* The **write-back path** is a register that holds, for one cycle, the value the unit wrote to the register file in the previous cycle. It carries every class of result.
+
+The source of an operand depends on the number of issue cycles between producer and consumer (waits and split cycles included):
+
+.. list-table::
+   :header-rows: 1
+
+   * - producer
+     - 1 cycle
+     - 2 cycles
+     - 3 cycles
+     - 4 or more
+   * - ALU, SHIFT, CALL link
+     - result path
+     - write-back path
+     - register file
+     - register file
+   * - MUL, ACCRD
+     - interlock
+     - write-back path
+     - register file
+     - register file
+   * - load
+     - interlock
+     - interlock
+     - write-back path
+     - register file
+
+Forwarding is matched by register tags, and the youngest producer of a register wins. ID chooses the source of each operand, and because the bundle then moves in lockstep the choice holds in EX1.
+
+Predicated producers
+~~~~~~~~~~~~~~~~~~~~
+
+Whether a predicated producer writes is known only when its predicate is evaluated in its EX1, which is after the consumer has left ID. ID therefore marks as candidates every in-flight producer of the operand's register, youngest first, back to and including the first unpredicated one. If all in-flight producers are predicated, the register file is a candidate too. In EX1 the consumer takes the youngest candidate whose predicate turned out true, or the register file when none did. A candidate whose predicate test failed writes nothing. The router requires the paths of all candidates to be healthy (:doc:`repair`).
+
+Register writes
+---------------
+
+Writes to each register, predicate and accumulator happen in program order. The one exception in timing is a load and a younger non-load operation that write the same register in the same cycle (the load in EX3, the other in EX2). They come from different units, and the younger non-load value is the one the register keeps. Two operations of one bundle never write the same destination, because such a bundle is illegal.
+
+Interlocks
+----------
+
+All interlocks are decided in ID. A bundle that waits there holds IF1 to ID and sends a bubble into RR. The cycles are counted in the core's INTERLOCK register, except the router's forwarding waits, which are counted with the other fallback cycles (:doc:`repair`).
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - the bundle waits until
+   * - an operand is produced by a MUL or ACCRD one issue cycle earlier, or by a load one or two issue cycles earlier
+     - the forwarding table above can deliver it
+   * - a load-store unit that issued a load in the previous issue cycle would receive an operation that writes a general register, other than a load (multi-cycle operation rule)
+     - one cycle has passed
+   * - a control operation's predicate has an older write that is not done
+     - the predicate file holds it
+   * - a JR or LOOPR has an older write of ``ra`` that is not done
+     - the register file holds it
+   * - the router finds a needed forwarding path faulty with no healthy alternative
+     - the value no longer needs that path
+
+Holds after ID
+--------------
+
+Events after ID hold the whole pipeline. During a hold all stages from IF1 to EX3 keep their contents, and the result and write-back path registers keep their values. A held stage performs its register, predicate and accumulator writes once, in the last cycle of the hold, so the forwarding paths carry after the hold exactly what they would have carried without it and no result changes path under a routing decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - hold
+     - counted in
+   * - both load-store ports access one data TCM bank in EX2
+     - one cycle
+     - HOLD_BANK
+   * - a sub-word store merge needs its bank cycle, or an access must wait for a merge of the same word
+     - until the merge has written back
+     - HOLD_MERGE
+   * - remote access (address not below 0x0001_0000)
+     - until the response has arrived
+     - HOLD_REMOTE
+   * - the data TCM external port reaches its guaranteed slot
+     - one cycle
+     - HOLD_EXT
+
+The memory side of these events is specified in :doc:`memory`.
+
+Control operations
+------------------
+
+Control operations are resolved in ID. JR and LOOPR read ``ra`` through a dedicated control read port of the register file, once every older write of ``ra`` is done. A branch takes effect by redirecting IF1 in the next cycle, so the two bundles already in IF2 and IF1 are its delay slots and no cycle is lost. Loop ends are detected in IF1 against the loop registers, so a loop-back costs no cycle either.
+
+CALL's link write goes down unit 0 as a register write: it passes through unit 0's RR, EX1 and EX2 like an ALU result, written in EX2 without passing through any operator, and it reaches later bundles on unit 0's forwarding paths. For the router unit 0 counts as busy under CALL, JR and LOOPR, and as idle under BR, LOOP, RETI and HALT.
+
+Exceptions, interrupts and halts
+--------------------------------
+
+The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request or a debug step takes effect at a bundle boundary in ID under the same rules. A split bundle is never interrupted, halted or stepped between its issue cycles.

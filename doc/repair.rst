@@ -1,0 +1,258 @@
+Repair
+======
+
+Repair works at two levels, following the thesis on hierarchical software-based repair of VLIW multicore systems (chapters 4 and 5). Inside a core, the fault-aware router in ID keeps operations away from faulty elements from cycle to cycle, and the program rebinding engine rewrites a program image once so that the router has nothing left to do. Across the cluster, the repair coordinator runs self-test and local repair on all cores, elects a repair master, and lets it repair the cores that could not repair themselves or move their tasks to other cores.
+
+Capability rule
+---------------
+
+An operation *o* can run on unit *v* when all of the following hold:
+
+1. *v* has the operator that *o*'s class needs in the core's operator mix and its fault-map bit is clear. A memory operation needs a load-store unit instead, and a NOP can run anywhere. A control operation stays in slot 0.
+2. The read-port muxes of *v* for the operands that *o* reads (:doc:`isa`, register operands) are healthy.
+3. Every forwarding path that would deliver one of *o*'s operand candidates into *v* (:doc:`pipeline`) is healthy.
+4. If *v* is a load-store unit that issued a load in the previous issue cycle, *o* does not write a general register other than by a load.
+
+Conditions 1 and 2 are the static capability, computed in IF2 from the operator mix and the operator and mux bits of the fault map. Conditions 3 and 4 depend on the operations in flight and are checked in ID.
+
+An operator class is healthy in a core when at least one unit has a healthy operator of that class and two healthy read-port muxes. The class MEM is healthy when at least one load-store unit has two healthy read-port muxes. An operation is unrepairable when no unit of its core has the static capability for it.
+
+Fault-aware router
+------------------
+
+The router sits in ID. It sees the decoded bundle, the static capability from IF2, the fault map and the tags, units and predicates of the results in flight. It runs after the interlocks of :doc:`pipeline` have passed, and it has two modes, selected per core by ROUTER.DELAY_ONLY in the core's repair block. Reroute-and-split is the complex hardware solution of the paper "A Delay Estimation of Rescheduling Schemes for Static Scheduled Processor Architectures" (section 3.1) and the reset mode. Delay-only is the paper's simple hardware solution.
+
+A unit is idle in a bundle when its slot holds a NOP, and unit 0 is also idle when slot 0 holds BR, LOOP, RETI or HALT.
+
+First issue cycle
+~~~~~~~~~~~~~~~~~
+
+1. If an operation of the bundle is unrepairable, the bundle does not issue. The core halts with CAUSE 3, EPC set to the bundle's address and STATE exception, and raises the core-exception event.
+2. Each operation is checked on its own unit.
+3. In reroute-and-split mode, the operation in the lowest-numbered slot that cannot run on its own unit moves to the lowest-numbered idle unit that can run it, if there is one. At most one operation per bundle is rerouted, which keeps ID to a single pick. With one faulty operator a bundle has at most one such operation.
+4. If an operation that has the static capability on its own unit still cannot run there because a forwarding path is faulty, and it was not rerouted, the bundle waits in ID for one cycle and the steps are repeated.
+5. Otherwise every other operation that cannot run on its own unit is delayed, and the bundle is split. The following operations are delayed with them to keep bundle order: every store of the bundle if one of its loads is delayed, every store in a higher slot than a delayed store, and every operation that writes an accumulator that a delayed operation of the bundle reads. All other operations issue in this cycle on their own units, or on the reroute target.
+
+Later issue cycles
+~~~~~~~~~~~~~~~~~~
+
+In each further cycle the delayed operations are taken in slot order. Each takes the lowest-numbered unit that has the static capability for it, is not yet taken in this cycle and meets condition 4 of the capability rule. A store may issue only in a cycle in which every load of its bundle and every store of a lower slot has issued or issues. An operation that writes an accumulator may issue only in a cycle in which every operation of the bundle that reads that accumulator has issued or issues. An operation that finds no unit stays for the next cycle. The bundle leaves ID with its last issue cycle, so a split bundle takes as many cycles as it needs.
+
+A delayed operation uses the register and predicate values of its bundle's original read: the values as of the first issue cycle, completed by the results of older bundles as they are written, and never a result of its own bundle. The hardware delivers these captured values at the register-file input of the read-port muxes of the unit that executes the operation. A delayed operation therefore needs no forwarding path, but it needs healthy read-port muxes for its operands.
+
+Guarantees
+~~~~~~~~~~
+
+* No operation is ever issued to an operator marked faulty, through a read-port mux marked faulty, or over a forwarding path marked faulty.
+* Every operation of a bundle issues exactly once.
+* Loads of a bundle reach the data TCM no later than its stores, and stores in original slot order. The router never exchanges two stores: two stores of one bundle that issue in one cycle are on the load-store units in original slot order.
+* With an empty fault map the router adds no cycle.
+* A bundle is never interrupted, halted or stepped between its issue cycles.
+
+Counters in the core's repair block: REROUTES counts rerouted operations, FALLBACK_CYCLES counts the cycles the router added (later issue cycles and forwarding waits), and FALLBACK_UNMARKED counts the part of them spent on bundles without the fallback mark. The mark does not change what the router does.
+
+Program rebinding engine
+------------------------
+
+Each core has a rebinding engine that walks a program image in any core's program TCM, bundle by bundle in address order from bundle 0, using the fault map and operator mix of the core that will run the image. It reads each bundle through the core's repair port, writes back each bundle it changed, and writes the fallback mark of each bundle: 1 for a bundle it could not fix, 0 otherwise. A bundle that is illegal for the target core is left unchanged and unmarked.
+
+For each bundle, the engine applies the rebinding algorithm of the paper (section 3.2) and the thesis (algorithm 4.1):
+
+1. An operation can stay where it is when conditions 1 to 3 of the capability rule hold on its unit, with the forwarding check of the next paragraph.
+2. While some operation cannot stay, the lowest-numbered slot holding such an operation is the start node *s*. The engine builds the rebinding graph and searches it breadth first from *s*.
+3. If the search finds a path, every operation on the path moves one step along it, and step 2 repeats. If it finds none, the bundle is restored to its original form, marked, and left alone.
+
+The graph has a node for every unit whose slot holds an operation other than a control operation, or a NOP. Slot 0 under a control operation is never a node, so the engine never frees it. There is an edge from *u* to *v* (*u* and *v* different) when the operation on *u* is not a NOP, meets conditions 1 to 4 of the capability rule on *v*, and is not a store while *v* holds a store. The engine never exchanges two stores. The sinks are *s* itself and the NOP nodes. The search expands the nodes of each level in ascending unit order and the edges of a node in ascending target order, reaches each node other than *s* at most once, and stops at the first sink it reaches. A path that ends at a NOP node moves the NOP to *s*. A path that returns to *s* rotates the operations on it.
+
+The forwarding check uses the previous bundles as already rewritten (two, and three for loads). The engine assumes they executed in address order immediately before the bundle, with the interlock waits of :doc:`pipeline` that a fault-free core would insert between them, and derives from that the issue distance, the candidates and the path of each operand. Condition 4 refers to a load on *v* in the previous bundle as rewritten. This is exact for straight-line code, and the program convention makes it harmless at the start of basic blocks. The hardware stays correct whatever the engine decides, because the router checks every bundle again.
+
+Every output bundle is a permutation of its input, with every operation present once on a unit that can execute it. The engine is skipped during boot when the target core's fault map is empty. A 1024-bundle image must take under 16,000 cycles at the default build. The search runs over the units (at most eight nodes), one frontier step per cycle, and the reads and writes of the image overlap with the search. The cycles of the last run are reported in ENGINE_CYCLES and the marked bundles in ENGINE_MARKED.
+
+Before the guard, the engine runs a known-answer check: it rebinds a built-in bundle under a built-in fault map and compares the result with a built-in answer. The result is reported in DEFECT.KAT_PASS.
+
+Self-test and diagnosis
+-----------------------
+
+Each core has a self-test unit that runs while the core is halted. A pattern generator drives each unit's operators through the normal operand paths, and one MISR per unit compresses the whole output of each operator: the 32-bit result, the 40-bit accumulate result and the saturation flag. The self-test overwrites registers, predicates and accumulators. Self-test runs a fixed list of sessions in index order, and skips those that name a unit at or above NUM_UNITS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - session
+     - patterns
+     - units checked
+   * - 0, 1, 2
+     - operator ALU, SHIFT, MAC, on all units in parallel
+     - 256 corner, then 2048 random
+     - units with that operator
+   * - 3 + k
+     - read-port mux of operand *k* (0 A, 1 B), values through its register-file input
+     - 64
+     - every unit
+   * - 5 + 4p + 2q + k
+     - path *q* (0 result, 1 write-back) from producer *p* into operand *k* of every unit
+     - 64
+     - every unit as consumer
+
+Pattern generator
+~~~~~~~~~~~~~~~~~
+
+A 32-bit LFSR with the polynomial x^32 + x^22 + x^2 + x + 1 steps as ``s = (s << 1) ^ (s[31] ? 0x0040_0007 : 0)``, keeping 32 bits. At the start of session *i* it is set to ``0xACE1_0000 + i``. Each pattern draws three words ``x``, ``y`` and ``z``, each the state after one more step. All units that take part in a session receive the same pattern stream.
+
+In operator sessions, pattern *j* has operands ``a = V[j mod 8]`` and ``b = V[(j >> 3) mod 8]`` for the 256 corner patterns and ``a = x``, ``b = y`` for the random ones. Each MAC unit has a private 40-bit test accumulator ``T``, zero at the start of the session. Before each corner pattern of the MAC session ``T`` is loaded with ``W[z[15:13]]``. In random patterns it keeps its value from the previous pattern.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - V (32 bits)
+     - W (40 bits)
+   * - 0
+     - 0x0000_0000
+     - 0x00_0000_0000
+   * - 1
+     - 0xFFFF_FFFF
+     - 0xFF_FFFF_FFFF
+   * - 2
+     - 0x7FFF_FFFF
+     - 0x7F_FFFF_FFFF
+   * - 3
+     - 0x8000_0000
+     - 0x80_0000_0000
+   * - 4
+     - 0x0000_0001
+     - 0x00_7FFF_FFFF
+   * - 5
+     - 0x5555_AAAA
+     - 0xFF_8000_0000
+   * - 6
+     - 0x7FFF_8000
+     - 0x00_8000_0000
+   * - 7
+     - 0x8000_7FFF
+     - 0x55_AAAA_5555
+
+The operation of each pattern, and the 40-bit MISR input ``in`` it yields, are chosen from ``z``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - session
+     - operation
+     - MISR input
+   * - ALU
+     - ``z[3:0]`` 0 to 10: register-form function 0 to 10 on (a, b). 11: MOVHI, result ``{b[15:0], a[15:0]}``. 12 to 15: compare of (a, b) with condition ``z[6:4]``, where 6 and 7 count as 4 and 5
+     - ``{8'b0, r}``, a compare giving ``r`` = 0 or 1
+   * - SHIFT
+     - ``z[2:0]`` 0 to 4: shift function 0 to 4 of ``a`` by ``b[4:0]``. 5 to 7: SAT of ``a`` with width field ``b[4:0]``
+     - ``{f, 7'b0, r}``, ``f`` set when SSHL saturated or SAT clamped
+   * - MAC
+     - ``z[5:3]``: 0 MUL, 1 MAC, 2 MSU, 3 MACZ, 4 ACCRD, 5 ACCWR, 6 and 7 MAC, all on ``T``. Product fn = ``z[2:0]``. ACCRD: round ``z[0]``, saturate ``z[1]``, shift ``z[10:6]``
+     - ``T ^ {8'b0, r} ^ {f, 39'b0}`` with ``T`` after the pattern, ``r`` the product (MUL, MAC, MSU, MACZ), the read-out (ACCRD) or 0 (ACCWR), ``f`` set when ACCRD saturated
+
+In mux and forwarding sessions each pattern carries the single value ``x`` (``y`` and ``z`` are drawn and unused). In mux session *k* the value is written to a register and read through the register-file input of operand *k*. In forwarding session (*p*, *q*, *k*) unit *p* produces the value with an ALU MOV, and each consumer reads it over path *q* into operand *k*. The MISR input is ``{8'b0, v}`` with ``v`` the value at the mux output.
+
+Each MISR starts at zero and steps once per pattern as ``m = (m << 1) ^ (m[39] ? 0x40_0028_0001 : 0) ^ in``, keeping 40 bits (polynomial x^40 + x^38 + x^21 + x^19 + 1).
+
+Diagnosis
+~~~~~~~~~
+
+Every unit that takes part in a session must end with the session's expected signature. The expected signatures are a constant table with one entry per session index, generated from the reference model by a committed script. A fault-map bit is set exactly when its unit's signature differs in its session:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault-map bit
+     - session, unit
+   * - FMAP_OP, unit *u*, operator *c*
+     - session *c*, unit *u*
+   * - FMAP_MUX, unit *u*, operand *k*
+     - session 3 + *k*, unit *u*
+   * - FMAP_PATH_c, operand *k*, producer *p*, path *q*
+     - session 5 + 4p + 2q + k, consumer *c*
+
+A faulty mux also fails the operator sessions of its unit and the path sessions into its operand, and a faulty ALU on unit *p* fails the path sessions from *p*. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator shows only in its own operator session, so it is localized to operator and unit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
+
+Diagnosis writes the fault map, the DEFECT word of the core's repair block and the defect record, and then sets DEFECT.DIAG_DONE. The duration is reported in SELFTEST_CYCLES.
+
+Defect record
+~~~~~~~~~~~~~
+
+The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields have the formats of the repair block registers of the same names (:doc:`interface`). MARKER is written last, so a record with a valid marker is complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - field
+   * - 0x00
+     - MARKER: ``0x5044_5200`` plus the core index
+   * - 0x04
+     - DEFECT
+   * - 0x08
+     - FMAP_OP
+   * - 0x0C
+     - FMAP_MUX
+   * - 0x10 + 4*c
+     - FMAP_PATH_c, *c* = 0 to 7
+   * - 0x30
+     - SELFTEST_CYCLES
+   * - 0x34 to 0xFC
+     - reserved, not written
+
+Repair coordinator
+------------------
+
+The coordinator sequences boot and repair, keeps each core's state (thesis, table 5.1) and defect-table row, elects the repair master and counts the spare cores. The state codes are listed with the core's STATE register in :doc:`interface`. A task table gives each task its program and data images in external memory, entry bundle and required operator classes.
+
+Boot begins with every core halted and its DEFECT flags clear. It runs in four phases.
+
+Local phase
+~~~~~~~~~~~
+
+Every core, with or without a task, runs these steps in parallel:
+
+1. Self-test and diagnosis (state self-test, then self-test done). With REPAIR_CFG.SELFTEST clear, the fault map is kept as it is and DIAG_DONE is set at once.
+2. Guard. It passes when DIAG_DONE is set, the engine's known-answer check passed, and the core's repair port reached its own memories: it writes and reads back the defect record's MARKER and reads bundle 0 of its program TCM, all answered OKAY with the expected data. The repair port then writes the two-step key sequence (thesis, section 5.1.2) to the core's KEY register, and the coordinator grants it repair privilege for its own program TCM. The state becomes guard passed and DEFECT.GUARD_PASS is set. If any check fails the state becomes guard declined and the core reports.
+3. A core without a task reports with state self-repair done.
+4. Class check. If a class that the task's REQ word requires is not healthy, the state becomes self-repair failed and the core reports.
+5. Load (state loading). The core's transfer controller copies PROG_LEN bundles from PROG_ADDR to the program TCM from bundle 0 onwards and DATA_LEN bytes from DATA_ADDR to DATA_DST in the data TCM.
+6. Rebinding. With REPAIR_CFG.REBIND set and a fault map that is not empty, the core's engine rebinds the PROG_LEN bundles with the core's own map.
+7. The state becomes self-repair done and the core reports. An error in step 5 or 6 makes it self-repair failed instead.
+
+The guard runs before the class check, so a core that lacks a class for its own task can still be the repair master.
+
+Barrier
+~~~~~~~
+
+The barrier ends when every core has reported, or BARRIER_LIMIT cycles after boot started. A core that has not reported by then is stopped and set self-repair failed, and its repair port loses all privileges. A core whose DIAG_DONE is clear at the barrier is set self-repair failed, stays halted through boot and after it, hosts no task, and its task is rebound, because its fault map may be incomplete.
+
+A task needs global work when its core is guard declined (foreign repair) or self-repair failed (task rebinding). When no task needs global work, boot goes straight to release.
+
+Election
+~~~~~~~~
+
+The candidates are the cores with DEFECT.GUARD_PASS set that reported before the barrier ended and have not lost the master role before. Cores in state self-repair done come first, and within each group the lowest index wins. COORD shows the master and counts elections. The master's repair port gets repair privilege for all program TCMs and their fallback marks.
+
+If there is no candidate, every task that needs global work is marked unassigned and boot ends with an error. A one-core cluster whose guard declined ends this way, with a report rather than a hang.
+
+Global phase
+~~~~~~~~~~~~
+
+The master's transfer controller and engine do the work, and other cores stay halted.
+
+1. Foreign repair, for each task whose core's guard declined, in task order. If a class that the task requires is not healthy on that core, the core is set self-repair failed and the task goes to step 2. Otherwise the master loads the task's images into that core and rebinds its program with that core's fault map, and the core becomes self-repair done.
+2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
+
+TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
+
+Release
+~~~~~~~
+
+Each core with an assigned task has its ENTRY register loaded from its task's entry word, and all of them start at once, in state running. Cores without a task go to state idle, and failed cores stay halted. All repair privileges are withdrawn. BOOT_CYCLES holds the cycles from the start of boot, STATUS.DONE and IRQ_STATUS bit 0 are set, and if a task is unassigned so are STATUS.ERROR and IRQ_STATUS bit 1. Full boot repair of four cores with one fault each must finish within 200,000 cycles of reset release.
+
+Repair outside boot
+~~~~~~~~~~~~~~~~~~~
+
+The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS.

@@ -1,0 +1,22 @@
+module fakeram7_2048x39 (
+    input             clk,
+    input             ce_in,
+    input             we_in,
+    input      [10:0] addr_in,
+    input      [38:0] wd_in,
+    output reg [38:0] rd_out
+);
+
+  reg [38:0] memory[0:2047];
+
+  // read-first, output held while ce_in is low
+  always @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= memory[addr_in];
+      if (we_in) begin
+        memory[addr_in] <= wd_in;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,29 @@
+# synthesis of one core at the default build, timed at the ASAP7 slow corner
+
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
+  $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_JOBS ?= 8
+SYNTH_PARAMS_pg_core := -G UNIT_OPS=18\'o355757
+
+$(BUILD)/syn/%.v: $(RTL_F) syn/pg_core.sdc
+	@mkdir -p $(BUILD)/syn
+	gatesyn --top $* $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) \
+	  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') \
+	  --sdc syn/pg_core.sdc --same-polarity --threads $(SYNTH_JOBS) $(SYNTH_PARAMS_$*) \
+	  -D PG_ASAP7_MACROS --stat $(BUILD)/syn/$*_cells.txt \
+	  -f $(RTL_F) -o $@ > $(BUILD)/syn/$*_synth.log 2>&1 \
+	  || { tail -40 $(BUILD)/syn/$*_synth.log; exit 1; }
+
+$(BUILD)/syn/%_timing.txt: $(BUILD)/syn/%.v
+	NETLIST=$< TOP=$* SDC=syn/pg_core.sdc LIBS="$(ASAP7_SLOW_LIBS)" REPORT=$@ \
+	  sta -no_init -exit syn/timing.tcl > $(BUILD)/syn/$*_sta.log 2>&1
+	@head -3 $@

@@ -42,3 +42,8 @@ elab-%:
 
 clean:
 	rm -rf $(BUILD)
+
+include tools/synth.mk
+
+.PHONY: synth-core
+synth-core: $(BUILD)/syn/pg_core_timing.txt

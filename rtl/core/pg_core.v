@@ -6,13 +6,13 @@ module pg_core #(
     parameter NUM_REGS = 64,
     parameter [NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_UNITS{3'b111}}
 ) (
-    input  wire clk,
-    input  wire rst_n,
-    input  wire core_start,
-    input  wire [`PG_PC_W-1:0] core_entry,
-    input  wire [`PG_PC_W-1:0] core_vbase,
-    input  wire core_halt_req,
-    input  wire [2:0] core_task_id,
+    input wire clk,
+    input wire rst_n,
+    input wire core_start,
+    input wire [`PG_PC_W-1:0] core_entry,
+    input wire [`PG_PC_W-1:0] core_vbase,
+    input wire core_halt_req,
+    input wire [2:0] core_task_id,
     output wire core_running,
     output wire core_halted,
     output wire core_exception,
@@ -31,44 +31,231 @@ module pg_core #(
     output wire bus_error,
     output wire dtcm_ready,
     output wire m_rmt_req_valid,
-    input  wire m_rmt_req_ready,
+    input wire m_rmt_req_ready,
     output wire [`PG_BUS_AW-1:0] m_rmt_req_addr,
     output wire m_rmt_req_write,
     output wire [`PG_BUS_LEN_W-1:0] m_rmt_req_len,
     output wire m_rmt_req_last,
     output wire [`PG_BUS_DW-1:0] m_rmt_req_wdata,
     output wire [`PG_BUS_SW-1:0] m_rmt_req_wstrb,
-    input  wire m_rmt_rsp_valid,
+    input wire m_rmt_rsp_valid,
     output wire m_rmt_rsp_ready,
-    input  wire [`PG_BUS_DW-1:0] m_rmt_rsp_rdata,
-    input  wire [2-1:0] m_rmt_rsp_err,
-    input  wire m_rmt_rsp_last,
-    input  wire s_dtcm_req_valid,
+    input wire [`PG_BUS_DW-1:0] m_rmt_rsp_rdata,
+    input wire [2-1:0] m_rmt_rsp_err,
+    input wire m_rmt_rsp_last,
+    input wire s_dtcm_req_valid,
     output wire s_dtcm_req_ready,
-    input  wire [`PG_BUS_AW-1:0] s_dtcm_req_addr,
-    input  wire s_dtcm_req_write,
-    input  wire [`PG_BUS_LEN_W-1:0] s_dtcm_req_len,
-    input  wire s_dtcm_req_last,
-    input  wire [`PG_BUS_DW-1:0] s_dtcm_req_wdata,
-    input  wire [`PG_BUS_SW-1:0] s_dtcm_req_wstrb,
+    input wire [`PG_BUS_AW-1:0] s_dtcm_req_addr,
+    input wire s_dtcm_req_write,
+    input wire [`PG_BUS_LEN_W-1:0] s_dtcm_req_len,
+    input wire s_dtcm_req_last,
+    input wire [`PG_BUS_DW-1:0] s_dtcm_req_wdata,
+    input wire [`PG_BUS_SW-1:0] s_dtcm_req_wstrb,
     output wire s_dtcm_rsp_valid,
-    input  wire s_dtcm_rsp_ready,
+    input wire s_dtcm_rsp_ready,
     output wire [`PG_BUS_DW-1:0] s_dtcm_rsp_rdata,
     output wire [2-1:0] s_dtcm_rsp_err,
     output wire s_dtcm_rsp_last,
-    input  wire s_ptcm_req_valid,
+    input wire s_ptcm_req_valid,
     output wire s_ptcm_req_ready,
-    input  wire [`PG_BUS_AW-1:0] s_ptcm_req_addr,
-    input  wire s_ptcm_req_write,
-    input  wire [`PG_BUS_LEN_W-1:0] s_ptcm_req_len,
-    input  wire s_ptcm_req_last,
-    input  wire [`PG_BUS_DW-1:0] s_ptcm_req_wdata,
-    input  wire [`PG_BUS_SW-1:0] s_ptcm_req_wstrb,
+    input wire [`PG_BUS_AW-1:0] s_ptcm_req_addr,
+    input wire s_ptcm_req_write,
+    input wire [`PG_BUS_LEN_W-1:0] s_ptcm_req_len,
+    input wire s_ptcm_req_last,
+    input wire [`PG_BUS_DW-1:0] s_ptcm_req_wdata,
+    input wire [`PG_BUS_SW-1:0] s_ptcm_req_wstrb,
     output wire s_ptcm_rsp_valid,
-    input  wire s_ptcm_rsp_ready,
+    input wire s_ptcm_rsp_ready,
     output wire [`PG_BUS_DW-1:0] s_ptcm_rsp_rdata,
     output wire [2-1:0] s_ptcm_rsp_err,
     output wire s_ptcm_rsp_last
 );
+
+  localparam NU = NUM_UNITS;
+  localparam RW = `PG_REG_IDX_W;
+
+  // observation nets, read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               NU-1:0] rf_write_enable;
+  wire [            NU*RW-1:0] rf_write_addr;
+  wire [            NU*32-1:0] rf_write_data;
+  wire [               NU-1:0] rf_write_load;
+  wire [               NU-1:0] pred_write_enable;
+  wire [NU*`PG_PRED_IDX_W-1:0] pred_write_index;
+  wire [               NU-1:0] pred_write_value;
+  wire [               NU-1:0] acc_write_enable;
+  wire [ NU*`PG_ACC_IDX_W-1:0] acc_write_index;
+  wire [     NU*`PG_ACC_W-1:0] acc_write_value;
+  wire                         issue_valid;
+  wire [         `PG_PC_W-1:0] issue_pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                         hold;
+  wire [               NU-1:0] issue_unit_valid;
+  wire [    NU*`PG_SLOT_W-1:0] issue_slot;
+  wire [            NU*32-1:0] issue_imm;
+  wire [            NU*RW-1:0] issue_read_a;
+  wire [            NU*RW-1:0] issue_read_b;
+  wire [               NU-1:0] issue_use_a;
+  wire [               NU-1:0] issue_use_b;
+  wire [          NU*2*NU-1:0] issue_forward_a;
+  wire [          NU*2*NU-1:0] issue_forward_b;
+  wire [    `PG_NUM_PREDS-1:0] pred_state;
+  wire [               RW-1:0] ctrl_read_addr;
+  wire [                 31:0] ctrl_read_data;
+
+  wire [                  1:0] mem_valid;
+  wire [              2*3-1:0] mem_op;
+  wire [             2*32-1:0] mem_base;
+  wire [             2*32-1:0] mem_offset;
+  wire [             2*32-1:0] mem_store_data;
+  wire [             2*RW-1:0] mem_rd;
+  wire [                  1:0] load_valid;
+  wire [             2*RW-1:0] load_rd;
+  wire [             2*32-1:0] load_data;
+
+  pg_frontend #(
+      .CORE_ID  (CORE_ID),
+      .NUM_UNITS(NUM_UNITS),
+      .NUM_REGS (NUM_REGS),
+      .UNIT_OPS (UNIT_OPS)
+  ) u_frontend (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .core_start        (core_start),
+      .core_entry        (core_entry),
+      .core_vbase        (core_vbase),
+      .core_halt_req     (core_halt_req),
+      .core_task_id      (core_task_id),
+      .core_running      (core_running),
+      .core_halted       (core_halted),
+      .core_exception    (core_exception),
+      .core_epc          (core_epc),
+      .core_cause        (core_cause),
+      .perf_cycles       (perf_cycles),
+      .perf_bundles      (perf_bundles),
+      .perf_interlock    (perf_interlock),
+      .hold              (hold),
+      .issue_valid       (issue_unit_valid),
+      .issue_slot        (issue_slot),
+      .issue_imm         (issue_imm),
+      .issue_read_a      (issue_read_a),
+      .issue_read_b      (issue_read_b),
+      .issue_use_a       (issue_use_a),
+      .issue_use_b       (issue_use_b),
+      .issue_forward_a   (issue_forward_a),
+      .issue_forward_b   (issue_forward_b),
+      .issue_bundle_valid(issue_valid),
+      .issue_pc          (issue_pc),
+      .pred_state        (pred_state),
+      .ctrl_read_addr    (ctrl_read_addr),
+      .ctrl_read_data    (ctrl_read_data),
+      .s_ptcm_req_valid  (s_ptcm_req_valid),
+      .s_ptcm_req_ready  (s_ptcm_req_ready),
+      .s_ptcm_req_addr   (s_ptcm_req_addr),
+      .s_ptcm_req_write  (s_ptcm_req_write),
+      .s_ptcm_req_len    (s_ptcm_req_len),
+      .s_ptcm_req_last   (s_ptcm_req_last),
+      .s_ptcm_req_wdata  (s_ptcm_req_wdata),
+      .s_ptcm_req_wstrb  (s_ptcm_req_wstrb),
+      .s_ptcm_rsp_valid  (s_ptcm_rsp_valid),
+      .s_ptcm_rsp_ready  (s_ptcm_rsp_ready),
+      .s_ptcm_rsp_rdata  (s_ptcm_rsp_rdata),
+      .s_ptcm_rsp_err    (s_ptcm_rsp_err),
+      .s_ptcm_rsp_last   (s_ptcm_rsp_last)
+  );
+
+  pg_exec #(
+      .NUM_UNITS(NUM_UNITS),
+      .NUM_REGS (NUM_REGS),
+      .UNIT_OPS (UNIT_OPS)
+  ) u_exec (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hold             (hold),
+      .issue_valid      (issue_unit_valid),
+      .issue_slot       (issue_slot),
+      .issue_imm        (issue_imm),
+      .issue_read_a     (issue_read_a),
+      .issue_read_b     (issue_read_b),
+      .issue_use_a      (issue_use_a),
+      .issue_use_b      (issue_use_b),
+      .issue_forward_a  (issue_forward_a),
+      .issue_forward_b  (issue_forward_b),
+      .pred_state       (pred_state),
+      .ctrl_read_addr   (ctrl_read_addr),
+      .ctrl_read_data   (ctrl_read_data),
+      .mem_valid        (mem_valid),
+      .mem_op           (mem_op),
+      .mem_base         (mem_base),
+      .mem_offset       (mem_offset),
+      .mem_store_data   (mem_store_data),
+      .mem_rd           (mem_rd),
+      .load_valid       (load_valid),
+      .load_rd          (load_rd),
+      .load_data        (load_data),
+      .rf_write_enable  (rf_write_enable),
+      .rf_write_addr    (rf_write_addr),
+      .rf_write_data    (rf_write_data),
+      .rf_write_load    (rf_write_load),
+      .pred_write_enable(pred_write_enable),
+      .pred_write_index (pred_write_index),
+      .pred_write_value (pred_write_value),
+      .acc_write_enable (acc_write_enable),
+      .acc_write_index  (acc_write_index),
+      .acc_write_value  (acc_write_value)
+  );
+
+  pg_lsu #(
+      .CORE_ID(CORE_ID)
+  ) u_lsu (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hold             (hold),
+      .mem_valid        (mem_valid),
+      .mem_op           (mem_op),
+      .mem_base         (mem_base),
+      .mem_offset       (mem_offset),
+      .mem_store_data   (mem_store_data),
+      .mem_rd           (mem_rd),
+      .load_valid       (load_valid),
+      .load_rd          (load_rd),
+      .load_data        (load_data),
+      .perf_hold_bank   (perf_hold_bank),
+      .perf_hold_merge  (perf_hold_merge),
+      .perf_hold_remote (perf_hold_remote),
+      .perf_hold_ext    (perf_hold_ext),
+      .ecc_count        (ecc_count),
+      .ecc_addr         (ecc_addr),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .bus_error        (bus_error),
+      .dtcm_ready       (dtcm_ready),
+      .m_rmt_req_valid  (m_rmt_req_valid),
+      .m_rmt_req_ready  (m_rmt_req_ready),
+      .m_rmt_req_addr   (m_rmt_req_addr),
+      .m_rmt_req_write  (m_rmt_req_write),
+      .m_rmt_req_len    (m_rmt_req_len),
+      .m_rmt_req_last   (m_rmt_req_last),
+      .m_rmt_req_wdata  (m_rmt_req_wdata),
+      .m_rmt_req_wstrb  (m_rmt_req_wstrb),
+      .m_rmt_rsp_valid  (m_rmt_rsp_valid),
+      .m_rmt_rsp_ready  (m_rmt_rsp_ready),
+      .m_rmt_rsp_rdata  (m_rmt_rsp_rdata),
+      .m_rmt_rsp_err    (m_rmt_rsp_err),
+      .m_rmt_rsp_last   (m_rmt_rsp_last),
+      .s_dtcm_req_valid (s_dtcm_req_valid),
+      .s_dtcm_req_ready (s_dtcm_req_ready),
+      .s_dtcm_req_addr  (s_dtcm_req_addr),
+      .s_dtcm_req_write (s_dtcm_req_write),
+      .s_dtcm_req_len   (s_dtcm_req_len),
+      .s_dtcm_req_last  (s_dtcm_req_last),
+      .s_dtcm_req_wdata (s_dtcm_req_wdata),
+      .s_dtcm_req_wstrb (s_dtcm_req_wstrb),
+      .s_dtcm_rsp_valid (s_dtcm_rsp_valid),
+      .s_dtcm_rsp_ready (s_dtcm_rsp_ready),
+      .s_dtcm_rsp_rdata (s_dtcm_rsp_rdata),
+      .s_dtcm_rsp_err   (s_dtcm_rsp_err),
+      .s_dtcm_rsp_last  (s_dtcm_rsp_last)
+  );
 
 endmodule

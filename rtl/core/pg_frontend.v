@@ -6,13 +6,13 @@ module pg_frontend #(
     parameter NUM_REGS = 64,
     parameter [NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_UNITS{3'b111}}
 ) (
-    input  wire clk,
-    input  wire rst_n,
-    input  wire core_start,
-    input  wire [`PG_PC_W-1:0] core_entry,
-    input  wire [`PG_PC_W-1:0] core_vbase,
-    input  wire core_halt_req,
-    input  wire [2:0] core_task_id,
+    input wire clk,
+    input wire rst_n,
+    input wire core_start,
+    input wire [`PG_PC_W-1:0] core_entry,
+    input wire [`PG_PC_W-1:0] core_vbase,
+    input wire core_halt_req,
+    input wire [2:0] core_task_id,
     output wire core_running,
     output wire core_halted,
     output wire core_exception,
@@ -21,7 +21,7 @@ module pg_frontend #(
     output wire [31:0] perf_cycles,
     output wire [31:0] perf_bundles,
     output wire [31:0] perf_interlock,
-    input  wire hold,
+    input wire hold,
     output wire [NUM_UNITS-1:0] issue_valid,
     output wire [NUM_UNITS*`PG_SLOT_W-1:0] issue_slot,
     output wire [NUM_UNITS*32-1:0] issue_imm,
@@ -33,22 +33,249 @@ module pg_frontend #(
     output wire [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_b,
     output wire issue_bundle_valid,
     output wire [`PG_PC_W-1:0] issue_pc,
-    input  wire [`PG_NUM_PREDS-1:0] pred_state,
+    input wire [`PG_NUM_PREDS-1:0] pred_state,
     output wire [`PG_REG_IDX_W-1:0] ctrl_read_addr,
-    input  wire [31:0] ctrl_read_data,
-    input  wire s_ptcm_req_valid,
+    input wire [31:0] ctrl_read_data,
+    input wire s_ptcm_req_valid,
     output wire s_ptcm_req_ready,
-    input  wire [`PG_BUS_AW-1:0] s_ptcm_req_addr,
-    input  wire s_ptcm_req_write,
-    input  wire [`PG_BUS_LEN_W-1:0] s_ptcm_req_len,
-    input  wire s_ptcm_req_last,
-    input  wire [`PG_BUS_DW-1:0] s_ptcm_req_wdata,
-    input  wire [`PG_BUS_SW-1:0] s_ptcm_req_wstrb,
+    input wire [`PG_BUS_AW-1:0] s_ptcm_req_addr,
+    input wire s_ptcm_req_write,
+    input wire [`PG_BUS_LEN_W-1:0] s_ptcm_req_len,
+    input wire s_ptcm_req_last,
+    input wire [`PG_BUS_DW-1:0] s_ptcm_req_wdata,
+    input wire [`PG_BUS_SW-1:0] s_ptcm_req_wstrb,
     output wire s_ptcm_rsp_valid,
-    input  wire s_ptcm_rsp_ready,
+    input wire s_ptcm_rsp_ready,
     output wire [`PG_BUS_DW-1:0] s_ptcm_rsp_rdata,
     output wire [2-1:0] s_ptcm_rsp_err,
     output wire s_ptcm_rsp_last
 );
+
+  localparam BUNDLE_W = NUM_UNITS * `PG_SLOT_W;
+  localparam RW = `PG_REG_IDX_W;
+
+  wire                                fetch_enable;
+  wire [                `PG_PC_W-1:0] fetch_address;
+  wire [                BUNDLE_W-1:0] fetch_bundle;
+  wire                                fetch_mark;
+  wire                                external_busy;
+
+  wire                                if2_valid;
+  wire [                `PG_PC_W-1:0] if2_pc;
+  wire [                BUNDLE_W-1:0] if2_bundle;
+  // the mark travels with the bundle for the router's delay-only fallback, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                if2_mark;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [               NUM_UNITS-1:0] pre_execute;
+  wire [               NUM_UNITS-1:0] pre_mfsr;
+  wire [               NUM_UNITS-1:0] pre_predicated;
+  wire [               NUM_UNITS-1:0] pre_dest_valid;
+  wire [            NUM_UNITS*RW-1:0] pre_dest_index;
+  wire [               NUM_UNITS-1:0] pre_dest_load;
+  wire [               NUM_UNITS-1:0] pre_dest_multiply;
+  wire [               NUM_UNITS-1:0] pre_read_a_valid;
+  wire [            NUM_UNITS*RW-1:0] pre_read_a_index;
+  wire [               NUM_UNITS-1:0] pre_read_b_valid;
+  wire [            NUM_UNITS*RW-1:0] pre_read_b_index;
+  wire [               NUM_UNITS-1:0] pre_pred_write_valid;
+  wire [NUM_UNITS*`PG_PRED_IDX_W-1:0] pre_pred_write_index;
+  wire [            NUM_UNITS*32-1:0] pre_immediate;
+  wire                                pre_illegal;
+  wire                                pre_ctrl_valid;
+  wire [                         2:0] pre_ctrl_op;
+  wire [                `PG_PC_W-1:0] pre_branch_target;
+  wire [                `PG_PC_W-1:0] pre_return_address;
+  wire [                `PG_PC_W-1:0] pre_loop_end;
+  wire                                pre_loop_level;
+  wire [                        15:0] pre_loop_count;
+
+  wire                                id_move;
+  wire                                id_issue;
+  wire                                id_exception;
+  wire                                id_stop;
+  wire [                `PG_PC_W-1:0] id_pc;
+  wire                                id_branch;
+  wire [                `PG_PC_W-1:0] id_branch_target;
+  wire                                id_setup;
+  wire                                id_setup_level;
+  wire [                        15:0] id_setup_count;
+  wire [                `PG_PC_W-1:0] id_setup_start;
+  wire [                `PG_PC_W-1:0] id_setup_end;
+  wire                                id_halt;
+  wire                                pipeline_empty;
+  wire                                flush;
+  wire                                stop_request;
+
+  // marks are set by the rebinding engine, which has no port here yet
+  pg_ptcm #(
+      .NUM_UNITS(NUM_UNITS)
+  ) u_ptcm (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fetch_enable    (fetch_enable),
+      .fetch_address   (fetch_address),
+      .fetch_bundle    (fetch_bundle),
+      .fetch_mark      (fetch_mark),
+      .external_busy   (external_busy),
+      .mark_set        (1'b0),
+      .mark_index      ({`PG_PC_W{1'b0}}),
+      .s_ptcm_req_valid(s_ptcm_req_valid),
+      .s_ptcm_req_ready(s_ptcm_req_ready),
+      .s_ptcm_req_addr (s_ptcm_req_addr),
+      .s_ptcm_req_write(s_ptcm_req_write),
+      .s_ptcm_req_len  (s_ptcm_req_len),
+      .s_ptcm_req_last (s_ptcm_req_last),
+      .s_ptcm_req_wdata(s_ptcm_req_wdata),
+      .s_ptcm_req_wstrb(s_ptcm_req_wstrb),
+      .s_ptcm_rsp_valid(s_ptcm_rsp_valid),
+      .s_ptcm_rsp_ready(s_ptcm_rsp_ready),
+      .s_ptcm_rsp_rdata(s_ptcm_rsp_rdata),
+      .s_ptcm_rsp_err  (s_ptcm_rsp_err),
+      .s_ptcm_rsp_last (s_ptcm_rsp_last)
+  );
+
+  pg_fetch #(
+      .NUM_UNITS(NUM_UNITS)
+  ) u_fetch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_start      (core_start),
+      .core_entry      (core_entry),
+      .core_vbase      (core_vbase),
+      .core_halt_req   (core_halt_req),
+      .core_running    (core_running),
+      .core_halted     (core_halted),
+      .hold            (hold),
+      .fetch_enable    (fetch_enable),
+      .fetch_address   (fetch_address),
+      .fetch_bundle    (fetch_bundle),
+      .fetch_mark      (fetch_mark),
+      .if2_valid       (if2_valid),
+      .if2_pc          (if2_pc),
+      .if2_bundle      (if2_bundle),
+      .if2_mark        (if2_mark),
+      .id_move         (id_move),
+      .id_issue        (id_issue),
+      .id_exception    (id_exception),
+      .id_stop         (id_stop),
+      .id_pc           (id_pc),
+      .id_branch       (id_branch),
+      .id_branch_target(id_branch_target),
+      .id_setup        (id_setup),
+      .id_setup_level  (id_setup_level),
+      .id_setup_count  (id_setup_count),
+      .id_setup_start  (id_setup_start),
+      .id_setup_end    (id_setup_end),
+      .id_halt         (id_halt),
+      .pipeline_empty  (pipeline_empty),
+      .flush           (flush),
+      .stop_request    (stop_request)
+  );
+
+  pg_predecode #(
+      .NUM_UNITS(NUM_UNITS),
+      .NUM_REGS (NUM_REGS),
+      .UNIT_OPS (UNIT_OPS)
+  ) u_predecode (
+      .bundle          (if2_bundle),
+      .pc              (if2_pc),
+      .slot_execute    (pre_execute),
+      .slot_mfsr       (pre_mfsr),
+      .slot_predicated (pre_predicated),
+      .dest_valid      (pre_dest_valid),
+      .dest_index      (pre_dest_index),
+      .dest_load       (pre_dest_load),
+      .dest_multiply   (pre_dest_multiply),
+      .read_a_valid    (pre_read_a_valid),
+      .read_a_index    (pre_read_a_index),
+      .read_b_valid    (pre_read_b_valid),
+      .read_b_index    (pre_read_b_index),
+      .pred_write_valid(pre_pred_write_valid),
+      .pred_write_index(pre_pred_write_index),
+      .immediate       (pre_immediate),
+      .illegal         (pre_illegal),
+      .ctrl_valid      (pre_ctrl_valid),
+      .ctrl_op         (pre_ctrl_op),
+      .branch_target   (pre_branch_target),
+      .return_address  (pre_return_address),
+      .loop_end        (pre_loop_end),
+      .loop_level      (pre_loop_level),
+      .loop_count      (pre_loop_count)
+  );
+
+  pg_decode #(
+      .CORE_ID  (CORE_ID),
+      .NUM_UNITS(NUM_UNITS)
+  ) u_decode (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .hold                (hold),
+      .external_busy       (external_busy),
+      .running             (core_running),
+      .core_task_id        (core_task_id),
+      .if2_valid           (if2_valid),
+      .if2_pc              (if2_pc),
+      .if2_bundle          (if2_bundle),
+      .pre_execute         (pre_execute),
+      .pre_mfsr            (pre_mfsr),
+      .pre_predicated      (pre_predicated),
+      .pre_dest_valid      (pre_dest_valid),
+      .pre_dest_index      (pre_dest_index),
+      .pre_dest_load       (pre_dest_load),
+      .pre_dest_multiply   (pre_dest_multiply),
+      .pre_read_a_valid    (pre_read_a_valid),
+      .pre_read_a_index    (pre_read_a_index),
+      .pre_read_b_valid    (pre_read_b_valid),
+      .pre_read_b_index    (pre_read_b_index),
+      .pre_pred_write_valid(pre_pred_write_valid),
+      .pre_pred_write_index(pre_pred_write_index),
+      .pre_immediate       (pre_immediate),
+      .pre_illegal         (pre_illegal),
+      .pre_ctrl_valid      (pre_ctrl_valid),
+      .pre_ctrl_op         (pre_ctrl_op),
+      .pre_branch_target   (pre_branch_target),
+      .pre_return_address  (pre_return_address),
+      .pre_loop_end        (pre_loop_end),
+      .pre_loop_level      (pre_loop_level),
+      .pre_loop_count      (pre_loop_count),
+      .flush               (flush),
+      .stop_request        (stop_request),
+      .id_move             (id_move),
+      .id_issue            (id_issue),
+      .id_exception        (id_exception),
+      .id_stop             (id_stop),
+      .id_pc               (id_pc),
+      .id_branch           (id_branch),
+      .id_branch_target    (id_branch_target),
+      .id_setup            (id_setup),
+      .id_setup_level      (id_setup_level),
+      .id_setup_count      (id_setup_count),
+      .id_setup_start      (id_setup_start),
+      .id_setup_end        (id_setup_end),
+      .id_halt             (id_halt),
+      .pipeline_empty      (pipeline_empty),
+      .pred_state          (pred_state),
+      .ctrl_read_addr      (ctrl_read_addr),
+      .ctrl_read_data      (ctrl_read_data),
+      .issue_valid         (issue_valid),
+      .issue_slot          (issue_slot),
+      .issue_imm           (issue_imm),
+      .issue_read_a        (issue_read_a),
+      .issue_read_b        (issue_read_b),
+      .issue_use_a         (issue_use_a),
+      .issue_use_b         (issue_use_b),
+      .issue_forward_a     (issue_forward_a),
+      .issue_forward_b     (issue_forward_b),
+      .issue_bundle_valid  (issue_bundle_valid),
+      .issue_pc            (issue_pc),
+      .core_exception      (core_exception),
+      .core_epc            (core_epc),
+      .core_cause          (core_cause),
+      .perf_cycles         (perf_cycles),
+      .perf_bundles        (perf_bundles),
+      .perf_interlock      (perf_interlock)
+  );
 
 endmodule

@@ -7,76 +7,687 @@ module pg_cluster #(
     parameter [NUM_CORES*NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_CORES*NUM_UNITS*`PG_OPS_W{1'b0}},
     parameter IRQ_LINES = 16
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                      s_axil_awvalid,
-    output wire                      s_axil_awready,
-    input  wire [31:0]               s_axil_awaddr,
-    input  wire [2:0]                s_axil_awprot,
-    input  wire                      s_axil_wvalid,
-    output wire                      s_axil_wready,
-    input  wire [31:0]               s_axil_wdata,
-    input  wire [3:0]                s_axil_wstrb,
-    output wire                      s_axil_bvalid,
-    input  wire                      s_axil_bready,
-    output wire [1:0]                s_axil_bresp,
-    input  wire                      s_axil_arvalid,
-    output wire                      s_axil_arready,
-    input  wire [31:0]               s_axil_araddr,
-    input  wire [2:0]                s_axil_arprot,
-    output wire                      s_axil_rvalid,
-    input  wire                      s_axil_rready,
-    output wire [31:0]               s_axil_rdata,
-    output wire [1:0]                s_axil_rresp,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [31:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
 
-    output wire [`PG_AXI_ID_W-1:0]   m_axi_awid,
-    output wire [31:0]               m_axi_awaddr,
-    output wire [7:0]                m_axi_awlen,
-    output wire [2:0]                m_axi_awsize,
-    output wire [1:0]                m_axi_awburst,
-    output wire                      m_axi_awlock,
-    output wire [3:0]                m_axi_awcache,
-    output wire [2:0]                m_axi_awprot,
-    output wire                      m_axi_awvalid,
-    input  wire                      m_axi_awready,
-    output wire [`PG_AXI_DW-1:0]     m_axi_wdata,
-    output wire [`PG_AXI_SW-1:0]     m_axi_wstrb,
-    output wire                      m_axi_wlast,
-    output wire                      m_axi_wvalid,
-    input  wire                      m_axi_wready,
-    input  wire [`PG_AXI_ID_W-1:0]   m_axi_bid,
-    input  wire [1:0]                m_axi_bresp,
-    input  wire                      m_axi_bvalid,
-    output wire                      m_axi_bready,
-    output wire [`PG_AXI_ID_W-1:0]   m_axi_arid,
-    output wire [31:0]               m_axi_araddr,
-    output wire [7:0]                m_axi_arlen,
-    output wire [2:0]                m_axi_arsize,
-    output wire [1:0]                m_axi_arburst,
-    output wire                      m_axi_arlock,
-    output wire [3:0]                m_axi_arcache,
-    output wire [2:0]                m_axi_arprot,
-    output wire                      m_axi_arvalid,
-    input  wire                      m_axi_arready,
-    input  wire [`PG_AXI_ID_W-1:0]   m_axi_rid,
-    input  wire [`PG_AXI_DW-1:0]     m_axi_rdata,
-    input  wire [1:0]                m_axi_rresp,
-    input  wire                      m_axi_rlast,
-    input  wire                      m_axi_rvalid,
-    output wire                      m_axi_rready,
+    output wire [`PG_AXI_ID_W-1:0] m_axi_awid,
+    output wire [            31:0] m_axi_awaddr,
+    output wire [             7:0] m_axi_awlen,
+    output wire [             2:0] m_axi_awsize,
+    output wire [             1:0] m_axi_awburst,
+    output wire                    m_axi_awlock,
+    output wire [             3:0] m_axi_awcache,
+    output wire [             2:0] m_axi_awprot,
+    output wire                    m_axi_awvalid,
+    input  wire                    m_axi_awready,
+    output wire [  `PG_AXI_DW-1:0] m_axi_wdata,
+    output wire [  `PG_AXI_SW-1:0] m_axi_wstrb,
+    output wire                    m_axi_wlast,
+    output wire                    m_axi_wvalid,
+    input  wire                    m_axi_wready,
+    input  wire [`PG_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [             1:0] m_axi_bresp,
+    input  wire                    m_axi_bvalid,
+    output wire                    m_axi_bready,
+    output wire [`PG_AXI_ID_W-1:0] m_axi_arid,
+    output wire [            31:0] m_axi_araddr,
+    output wire [             7:0] m_axi_arlen,
+    output wire [             2:0] m_axi_arsize,
+    output wire [             1:0] m_axi_arburst,
+    output wire                    m_axi_arlock,
+    output wire [             3:0] m_axi_arcache,
+    output wire [             2:0] m_axi_arprot,
+    output wire                    m_axi_arvalid,
+    input  wire                    m_axi_arready,
+    input  wire [`PG_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `PG_AXI_DW-1:0] m_axi_rdata,
+    input  wire [             1:0] m_axi_rresp,
+    input  wire                    m_axi_rlast,
+    input  wire                    m_axi_rvalid,
+    output wire                    m_axi_rready,
 
-    input  wire [IRQ_LINES-1:0]      irq_in,
-    output wire                      irq_host,
+    input  wire [IRQ_LINES-1:0] irq_in,
+    output wire                 irq_host,
 
-    input  wire                      jtag_tck,
-    input  wire                      jtag_tms,
-    input  wire                      jtag_tdi,
-    output wire                      jtag_tdo,
-    input  wire                      jtag_trst_n,
+    input  wire jtag_tck,
+    input  wire jtag_tms,
+    input  wire jtag_tdi,
+    output wire jtag_tdo,
+    input  wire jtag_trst_n,
 
-    input  wire                      boot_auto,
-    input  wire [31:0]               boot_table_addr
+    input wire        boot_auto,
+    input wire [31:0] boot_table_addr
 );
+
+  localparam NUM_PORTS = 2 * NUM_CORES + 2;
+  localparam PORT_HOST = 2 * NUM_CORES;
+  localparam PORT_DEBUG = 2 * NUM_CORES + 1;
+  localparam PORT_AXI = 2 * NUM_CORES;
+  localparam PORT_REGS = 2 * NUM_CORES + 1;
+  localparam OPS_W = NUM_CORES * NUM_UNITS * `PG_OPS_W;
+  localparam CORE_OPS_W = NUM_UNITS * `PG_OPS_W;
+  localparam AW = `PG_BUS_AW;
+  localparam DW = `PG_BUS_DW;
+  localparam SW = `PG_BUS_SW;
+  localparam LW = `PG_BUS_LEN_W;
+  localparam IW = `PG_AXI_ID_W;
+  localparam PC_W = `PG_PC_W;
+  localparam DEBUG_DR_W = 40;
+
+  // every unit has an ALU, shifters on 0, 2 and the last, multipliers on all but the last
+  function [OPS_W-1:0] default_ops;
+    input integer cores;
+    integer core;
+    integer unit;
+    integer base;
+    begin
+      default_ops = {OPS_W{1'b0}};
+      for (core = 0; core < cores; core = core + 1) begin
+        for (unit = 0; unit < NUM_UNITS; unit = unit + 1) begin
+          base = `PG_OPS_W * (core * NUM_UNITS + unit);
+          default_ops[base+`PG_OPS_ALU] = 1'b1;
+          default_ops[base+`PG_OPS_SHIFT] = (unit == 0) || (unit == 2) || (unit == NUM_UNITS - 1);
+          default_ops[base+`PG_OPS_MAC] = (unit != NUM_UNITS - 1);
+        end
+      end
+    end
+  endfunction
+
+  localparam [OPS_W-1:0] OPS = (UNIT_OPS == {OPS_W{1'b0}}) ? default_ops(NUM_CORES) : UNIT_OPS;
+
+  // crossbar initiator side
+  wire [            NUM_PORTS-1:0] init_req_valid;
+  wire [            NUM_PORTS-1:0] init_req_ready;
+  wire [         NUM_PORTS*AW-1:0] init_req_addr;
+  wire [            NUM_PORTS-1:0] init_req_write;
+  wire [         NUM_PORTS*LW-1:0] init_req_len;
+  wire [            NUM_PORTS-1:0] init_req_last;
+  wire [         NUM_PORTS*DW-1:0] init_req_wdata;
+  wire [         NUM_PORTS*SW-1:0] init_req_wstrb;
+  wire [            NUM_PORTS-1:0] init_rsp_valid;
+  wire [            NUM_PORTS-1:0] init_rsp_ready;
+  wire [         NUM_PORTS*DW-1:0] init_rsp_rdata;
+  wire [          NUM_PORTS*2-1:0] init_rsp_err;
+  wire [            NUM_PORTS-1:0] init_rsp_last;
+
+  // crossbar target side
+  wire [            NUM_PORTS-1:0] tgt_req_valid;
+  wire [            NUM_PORTS-1:0] tgt_req_ready;
+  wire [         NUM_PORTS*AW-1:0] tgt_req_addr;
+  wire [            NUM_PORTS-1:0] tgt_req_write;
+  wire [         NUM_PORTS*LW-1:0] tgt_req_len;
+  wire [            NUM_PORTS-1:0] tgt_req_last;
+  wire [         NUM_PORTS*DW-1:0] tgt_req_wdata;
+  wire [         NUM_PORTS*SW-1:0] tgt_req_wstrb;
+  wire [            NUM_PORTS-1:0] tgt_rsp_valid;
+  wire [            NUM_PORTS-1:0] tgt_rsp_ready;
+  wire [         NUM_PORTS*DW-1:0] tgt_rsp_rdata;
+  wire [          NUM_PORTS*2-1:0] tgt_rsp_err;
+  wire [            NUM_PORTS-1:0] tgt_rsp_last;
+  wire [         NUM_PORTS*IW-1:0] tgt_req_id;
+  wire [                   IW-1:0] axi_rsp_id;
+
+  // register block and host port
+  wire                             host_req_valid;
+  wire                             host_req_ready;
+  wire [                     15:0] host_req_addr;
+  wire                             host_req_write;
+  wire [                     31:0] host_req_wdata;
+  wire [                      3:0] host_req_wstrb;
+  wire                             host_rsp_valid;
+  wire [                     31:0] host_rsp_rdata;
+  wire [                     15:0] win_base;
+  wire                             boot_request;
+  wire                             fetch_request;
+  wire [                     31:0] boot_table;
+  wire [                      3:0] num_tasks;
+  wire [        NUM_CORES*256-1:0] task_words;
+  wire [                  8*3-1:0] remap_core;
+  wire                             num_tasks_write;
+  wire [                      3:0] num_tasks_value;
+  wire                             table_write;
+  wire [                      3:0] table_write_beat;
+  wire [                   DW-1:0] table_write_data;
+  wire [          NUM_CORES*4-1:0] task_state;
+  wire [                     15:0] coord_status;
+  wire                             fetch_req_valid;
+  wire                             fetch_req_ready;
+  wire [                   AW-1:0] fetch_req_addr;
+  wire [                   LW-1:0] fetch_req_len;
+  wire                             fetch_rsp_valid;
+  wire [                   DW-1:0] fetch_rsp_rdata;
+  wire [                      1:0] fetch_rsp_err;
+  wire                             fetch_rsp_last;
+  wire                             boot_busy;
+  wire                             boot_done;
+  wire                             boot_error;
+  wire [            NUM_CORES-1:0] tasks_ended;
+  wire [                     31:0] boot_cycles;
+  wire [NUM_CORES*`PG_STATE_W-1:0] core_state;
+  wire                             event_boot_done;
+  wire                             event_boot_error;
+  wire                             event_tasks_ended;
+
+  // per-core control and status
+  wire [            NUM_CORES-1:0] core_start_request;
+  wire [            NUM_CORES-1:0] core_halt_request;
+  wire [       NUM_CORES*PC_W-1:0] core_entry_value;
+  wire [       NUM_CORES*PC_W-1:0] core_vbase;
+  wire [            NUM_CORES-1:0] core_start;
+  wire [       NUM_CORES*PC_W-1:0] core_entry;
+  wire [            NUM_CORES-1:0] core_halt_req;
+  wire [          NUM_CORES*3-1:0] core_task_id;
+  wire [            NUM_CORES-1:0] core_running;
+  wire [            NUM_CORES-1:0] core_halted;
+  wire [            NUM_CORES-1:0] core_exception;
+  wire [       NUM_CORES*PC_W-1:0] core_epc;
+  wire [          NUM_CORES*4-1:0] core_cause;
+  wire [         NUM_CORES*32-1:0] perf_cycles;
+  wire [         NUM_CORES*32-1:0] perf_bundles;
+  wire [         NUM_CORES*32-1:0] perf_interlock;
+  wire [         NUM_CORES*32-1:0] perf_hold_bank;
+  wire [         NUM_CORES*32-1:0] perf_hold_merge;
+  wire [         NUM_CORES*32-1:0] perf_hold_remote;
+  wire [         NUM_CORES*32-1:0] perf_hold_ext;
+  wire [         NUM_CORES*32-1:0] ecc_count;
+  wire [         NUM_CORES*16-1:0] ecc_addr;
+  wire [            NUM_CORES-1:0] ecc_uncorrectable;
+  wire [            NUM_CORES-1:0] bus_error;
+  wire [            NUM_CORES-1:0] dtcm_ready;
+
+  // transfer controllers
+  wire [         NUM_CORES*AW-1:0] xfer_descriptor;
+  wire [            NUM_CORES-1:0] xfer_start;
+  wire [            NUM_CORES-1:0] xfer_busy;
+  wire [            NUM_CORES-1:0] xfer_done;
+  wire [            NUM_CORES-1:0] xfer_error;
+  wire [          NUM_CORES*2-1:0] xfer_code;
+  wire [         NUM_CORES*AW-1:0] xfer_error_address;
+  wire [            NUM_CORES-1:0] xfer_event_done;
+  wire [            NUM_CORES-1:0] xfer_event_error;
+  wire [            NUM_CORES-1:0] xfer_direct_valid;
+  wire [            NUM_CORES-1:0] xfer_direct_ready;
+  wire [         NUM_CORES*AW-1:0] xfer_direct_source;
+  wire [         NUM_CORES*AW-1:0] xfer_direct_destination;
+  wire [         NUM_CORES*32-1:0] xfer_direct_length;
+
+  wire [            IRQ_LINES-1:0] irq_sync;
+  wire                             debug_select;
+  wire                             debug_capture;
+  wire                             debug_shift;
+  wire                             debug_update;
+  wire [           DEBUG_DR_W-1:0] debug_update_data;
+  wire                             unused_signals;
+
+  // cores and their transfer controllers
+  genvar gk;
+  generate
+    for (gk = 0; gk < NUM_CORES; gk = gk + 1) begin : g_core
+      pg_core #(
+          .CORE_ID  (gk),
+          .NUM_UNITS(NUM_UNITS),
+          .NUM_REGS (NUM_REGS),
+          .UNIT_OPS (OPS[gk*CORE_OPS_W+:CORE_OPS_W])
+      ) u_core (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .core_start       (core_start[gk]),
+          .core_entry       (core_entry[gk*PC_W+:PC_W]),
+          .core_vbase       (core_vbase[gk*PC_W+:PC_W]),
+          .core_halt_req    (core_halt_req[gk]),
+          .core_task_id     (core_task_id[gk*3+:3]),
+          .core_running     (core_running[gk]),
+          .core_halted      (core_halted[gk]),
+          .core_exception   (core_exception[gk]),
+          .core_epc         (core_epc[gk*PC_W+:PC_W]),
+          .core_cause       (core_cause[gk*4+:4]),
+          .perf_cycles      (perf_cycles[gk*32+:32]),
+          .perf_bundles     (perf_bundles[gk*32+:32]),
+          .perf_interlock   (perf_interlock[gk*32+:32]),
+          .perf_hold_bank   (perf_hold_bank[gk*32+:32]),
+          .perf_hold_merge  (perf_hold_merge[gk*32+:32]),
+          .perf_hold_remote (perf_hold_remote[gk*32+:32]),
+          .perf_hold_ext    (perf_hold_ext[gk*32+:32]),
+          .ecc_count        (ecc_count[gk*32+:32]),
+          .ecc_addr         (ecc_addr[gk*16+:16]),
+          .ecc_uncorrectable(ecc_uncorrectable[gk]),
+          .bus_error        (bus_error[gk]),
+          .dtcm_ready       (dtcm_ready[gk]),
+          .m_rmt_req_valid  (init_req_valid[gk]),
+          .m_rmt_req_ready  (init_req_ready[gk]),
+          .m_rmt_req_addr   (init_req_addr[gk*AW+:AW]),
+          .m_rmt_req_write  (init_req_write[gk]),
+          .m_rmt_req_len    (init_req_len[gk*LW+:LW]),
+          .m_rmt_req_last   (init_req_last[gk]),
+          .m_rmt_req_wdata  (init_req_wdata[gk*DW+:DW]),
+          .m_rmt_req_wstrb  (init_req_wstrb[gk*SW+:SW]),
+          .m_rmt_rsp_valid  (init_rsp_valid[gk]),
+          .m_rmt_rsp_ready  (init_rsp_ready[gk]),
+          .m_rmt_rsp_rdata  (init_rsp_rdata[gk*DW+:DW]),
+          .m_rmt_rsp_err    (init_rsp_err[gk*2+:2]),
+          .m_rmt_rsp_last   (init_rsp_last[gk]),
+          .s_dtcm_req_valid (tgt_req_valid[gk]),
+          .s_dtcm_req_ready (tgt_req_ready[gk]),
+          .s_dtcm_req_addr  (tgt_req_addr[gk*AW+:AW]),
+          .s_dtcm_req_write (tgt_req_write[gk]),
+          .s_dtcm_req_len   (tgt_req_len[gk*LW+:LW]),
+          .s_dtcm_req_last  (tgt_req_last[gk]),
+          .s_dtcm_req_wdata (tgt_req_wdata[gk*DW+:DW]),
+          .s_dtcm_req_wstrb (tgt_req_wstrb[gk*SW+:SW]),
+          .s_dtcm_rsp_valid (tgt_rsp_valid[gk]),
+          .s_dtcm_rsp_ready (tgt_rsp_ready[gk]),
+          .s_dtcm_rsp_rdata (tgt_rsp_rdata[gk*DW+:DW]),
+          .s_dtcm_rsp_err   (tgt_rsp_err[gk*2+:2]),
+          .s_dtcm_rsp_last  (tgt_rsp_last[gk]),
+          .s_ptcm_req_valid (tgt_req_valid[NUM_CORES+gk]),
+          .s_ptcm_req_ready (tgt_req_ready[NUM_CORES+gk]),
+          .s_ptcm_req_addr  (tgt_req_addr[(NUM_CORES+gk)*AW+:AW]),
+          .s_ptcm_req_write (tgt_req_write[NUM_CORES+gk]),
+          .s_ptcm_req_len   (tgt_req_len[(NUM_CORES+gk)*LW+:LW]),
+          .s_ptcm_req_last  (tgt_req_last[NUM_CORES+gk]),
+          .s_ptcm_req_wdata (tgt_req_wdata[(NUM_CORES+gk)*DW+:DW]),
+          .s_ptcm_req_wstrb (tgt_req_wstrb[(NUM_CORES+gk)*SW+:SW]),
+          .s_ptcm_rsp_valid (tgt_rsp_valid[NUM_CORES+gk]),
+          .s_ptcm_rsp_ready (tgt_rsp_ready[NUM_CORES+gk]),
+          .s_ptcm_rsp_rdata (tgt_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
+          .s_ptcm_rsp_err   (tgt_rsp_err[(NUM_CORES+gk)*2+:2]),
+          .s_ptcm_rsp_last  (tgt_rsp_last[NUM_CORES+gk])
+      );
+
+      pg_xfer u_xfer (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .chain_descriptor  (xfer_descriptor[gk*AW+:AW]),
+          .chain_start       (xfer_start[gk]),
+          .direct_valid      (xfer_direct_valid[gk]),
+          .direct_ready      (xfer_direct_ready[gk]),
+          .direct_source     (xfer_direct_source[gk*AW+:AW]),
+          .direct_destination(xfer_direct_destination[gk*AW+:AW]),
+          .direct_length     (xfer_direct_length[gk*32+:32]),
+          .status_busy       (xfer_busy[gk]),
+          .status_done       (xfer_done[gk]),
+          .status_error      (xfer_error[gk]),
+          .status_code       (xfer_code[gk*2+:2]),
+          .error_address     (xfer_error_address[gk*AW+:AW]),
+          .event_done        (xfer_event_done[gk]),
+          .event_error       (xfer_event_error[gk]),
+          .m_req_valid       (init_req_valid[NUM_CORES+gk]),
+          .m_req_ready       (init_req_ready[NUM_CORES+gk]),
+          .m_req_addr        (init_req_addr[(NUM_CORES+gk)*AW+:AW]),
+          .m_req_write       (init_req_write[NUM_CORES+gk]),
+          .m_req_len         (init_req_len[(NUM_CORES+gk)*LW+:LW]),
+          .m_req_last        (init_req_last[NUM_CORES+gk]),
+          .m_req_wdata       (init_req_wdata[(NUM_CORES+gk)*DW+:DW]),
+          .m_req_wstrb       (init_req_wstrb[(NUM_CORES+gk)*SW+:SW]),
+          .m_rsp_valid       (init_rsp_valid[NUM_CORES+gk]),
+          .m_rsp_ready       (init_rsp_ready[NUM_CORES+gk]),
+          .m_rsp_rdata       (init_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
+          .m_rsp_err         (init_rsp_err[(NUM_CORES+gk)*2+:2]),
+          .m_rsp_last        (init_rsp_last[NUM_CORES+gk])
+      );
+    end
+  endgenerate
+
+  // debug initiator, idle in this build
+  assign init_req_valid[PORT_DEBUG]        = 1'b0;
+  assign init_req_addr[PORT_DEBUG*AW+:AW]  = {AW{1'b0}};
+  assign init_req_write[PORT_DEBUG]        = 1'b0;
+  assign init_req_len[PORT_DEBUG*LW+:LW]   = {LW{1'b0}};
+  assign init_req_last[PORT_DEBUG]         = 1'b1;
+  assign init_req_wdata[PORT_DEBUG*DW+:DW] = {DW{1'b0}};
+  assign init_req_wstrb[PORT_DEBUG*SW+:SW] = {SW{1'b0}};
+  assign init_rsp_ready[PORT_DEBUG]        = 1'b1;
+
+  pg_xbar #(
+      .NUM_CORES(NUM_CORES)
+  ) u_xbar (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .remap_core  (remap_core),
+      .remap_tasks (num_tasks),
+      .s_req_valid (init_req_valid),
+      .s_req_ready (init_req_ready),
+      .s_req_addr  (init_req_addr),
+      .s_req_write (init_req_write),
+      .s_req_len   (init_req_len),
+      .s_req_last  (init_req_last),
+      .s_req_wdata (init_req_wdata),
+      .s_req_wstrb (init_req_wstrb),
+      .s_rsp_valid (init_rsp_valid),
+      .s_rsp_ready (init_rsp_ready),
+      .s_rsp_rdata (init_rsp_rdata),
+      .s_rsp_err   (init_rsp_err),
+      .s_rsp_last  (init_rsp_last),
+      .m_req_valid (tgt_req_valid),
+      .m_req_ready (tgt_req_ready),
+      .m_req_addr  (tgt_req_addr),
+      .m_req_write (tgt_req_write),
+      .m_req_len   (tgt_req_len),
+      .m_req_last  (tgt_req_last),
+      .m_req_wdata (tgt_req_wdata),
+      .m_req_wstrb (tgt_req_wstrb),
+      .m_rsp_valid (tgt_rsp_valid),
+      .m_rsp_ready (tgt_rsp_ready),
+      .m_rsp_rdata (tgt_rsp_rdata),
+      .m_rsp_err   (tgt_rsp_err),
+      .m_rsp_last  (tgt_rsp_last),
+      .m_req_id    (tgt_req_id),
+      .m_axi_rsp_id(axi_rsp_id)
+  );
+
+  pg_axi_mgr u_axi_mgr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_req_valid  (tgt_req_valid[PORT_AXI]),
+      .s_req_ready  (tgt_req_ready[PORT_AXI]),
+      .s_req_addr   (tgt_req_addr[PORT_AXI*AW+:AW]),
+      .s_req_write  (tgt_req_write[PORT_AXI]),
+      .s_req_len    (tgt_req_len[PORT_AXI*LW+:LW]),
+      .s_req_last   (tgt_req_last[PORT_AXI]),
+      .s_req_wdata  (tgt_req_wdata[PORT_AXI*DW+:DW]),
+      .s_req_wstrb  (tgt_req_wstrb[PORT_AXI*SW+:SW]),
+      .s_rsp_valid  (tgt_rsp_valid[PORT_AXI]),
+      .s_rsp_ready  (tgt_rsp_ready[PORT_AXI]),
+      .s_rsp_rdata  (tgt_rsp_rdata[PORT_AXI*DW+:DW]),
+      .s_rsp_err    (tgt_rsp_err[PORT_AXI*2+:2]),
+      .s_rsp_last   (tgt_rsp_last[PORT_AXI]),
+      .s_req_id     (tgt_req_id[PORT_AXI*IW+:IW]),
+      .s_rsp_id     (axi_rsp_id),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  pg_host u_host (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .win_base       (win_base),
+      .fetch_req_valid(fetch_req_valid),
+      .fetch_req_ready(fetch_req_ready),
+      .fetch_req_addr (fetch_req_addr),
+      .fetch_req_len  (fetch_req_len),
+      .fetch_rsp_valid(fetch_rsp_valid),
+      .fetch_rsp_rdata(fetch_rsp_rdata),
+      .fetch_rsp_err  (fetch_rsp_err),
+      .fetch_rsp_last (fetch_rsp_last),
+      .host_req_valid (host_req_valid),
+      .host_req_ready (host_req_ready),
+      .host_req_addr  (host_req_addr),
+      .host_req_write (host_req_write),
+      .host_req_wdata (host_req_wdata),
+      .host_req_wstrb (host_req_wstrb),
+      .host_rsp_valid (host_rsp_valid),
+      .host_rsp_rdata (host_rsp_rdata),
+      .m_req_valid    (init_req_valid[PORT_HOST]),
+      .m_req_ready    (init_req_ready[PORT_HOST]),
+      .m_req_addr     (init_req_addr[PORT_HOST*AW+:AW]),
+      .m_req_write    (init_req_write[PORT_HOST]),
+      .m_req_len      (init_req_len[PORT_HOST*LW+:LW]),
+      .m_req_last     (init_req_last[PORT_HOST]),
+      .m_req_wdata    (init_req_wdata[PORT_HOST*DW+:DW]),
+      .m_req_wstrb    (init_req_wstrb[PORT_HOST*SW+:SW]),
+      .m_rsp_valid    (init_rsp_valid[PORT_HOST]),
+      .m_rsp_ready    (init_rsp_ready[PORT_HOST]),
+      .m_rsp_rdata    (init_rsp_rdata[PORT_HOST*DW+:DW]),
+      .m_rsp_err      (init_rsp_err[PORT_HOST*2+:2]),
+      .m_rsp_last     (init_rsp_last[PORT_HOST])
+  );
+
+  pg_regs #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_UNITS(NUM_UNITS),
+      .NUM_REGS (NUM_REGS),
+      .IRQ_LINES(IRQ_LINES),
+      .UNIT_OPS (OPS)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_req_valid    (host_req_valid),
+      .host_req_ready    (host_req_ready),
+      .host_req_addr     (host_req_addr),
+      .host_req_write    (host_req_write),
+      .host_req_wdata    (host_req_wdata),
+      .host_req_wstrb    (host_req_wstrb),
+      .host_rsp_valid    (host_rsp_valid),
+      .host_rsp_rdata    (host_rsp_rdata),
+      .s_req_valid       (tgt_req_valid[PORT_REGS]),
+      .s_req_ready       (tgt_req_ready[PORT_REGS]),
+      .s_req_addr        (tgt_req_addr[PORT_REGS*AW+:AW]),
+      .s_req_write       (tgt_req_write[PORT_REGS]),
+      .s_req_len         (tgt_req_len[PORT_REGS*LW+:LW]),
+      .s_req_last        (tgt_req_last[PORT_REGS]),
+      .s_req_wdata       (tgt_req_wdata[PORT_REGS*DW+:DW]),
+      .s_req_wstrb       (tgt_req_wstrb[PORT_REGS*SW+:SW]),
+      .s_rsp_valid       (tgt_rsp_valid[PORT_REGS]),
+      .s_rsp_ready       (tgt_rsp_ready[PORT_REGS]),
+      .s_rsp_rdata       (tgt_rsp_rdata[PORT_REGS*DW+:DW]),
+      .s_rsp_err         (tgt_rsp_err[PORT_REGS*2+:2]),
+      .s_rsp_last        (tgt_rsp_last[PORT_REGS]),
+      .boot_table_addr   (boot_table_addr),
+      .boot_request      (boot_request),
+      .fetch_request     (fetch_request),
+      .boot_table        (boot_table),
+      .num_tasks         (num_tasks),
+      .win_base          (win_base),
+      .task_words        (task_words),
+      .remap_core        (remap_core),
+      .num_tasks_write   (num_tasks_write),
+      .num_tasks_value   (num_tasks_value),
+      .table_write       (table_write),
+      .table_write_beat  (table_write_beat),
+      .table_write_data  (table_write_data),
+      .task_state        (task_state),
+      .coord_status      (coord_status),
+      .boot_busy         (boot_busy),
+      .boot_done         (boot_done),
+      .boot_error        (boot_error),
+      .tasks_ended       (tasks_ended),
+      .boot_cycles       (boot_cycles),
+      .core_state        (core_state),
+      .event_boot_done   (event_boot_done),
+      .event_boot_error  (event_boot_error),
+      .event_tasks_ended (event_tasks_ended),
+      .core_start_request(core_start_request),
+      .core_halt_request (core_halt_request),
+      .core_entry        (core_entry_value),
+      .core_vbase        (core_vbase),
+      .core_running      (core_running),
+      .core_halted       (core_halted),
+      .core_exception    (core_exception),
+      .core_epc          (core_epc),
+      .core_cause        (core_cause),
+      .perf_cycles       (perf_cycles),
+      .perf_bundles      (perf_bundles),
+      .perf_interlock    (perf_interlock),
+      .perf_hold_bank    (perf_hold_bank),
+      .perf_hold_merge   (perf_hold_merge),
+      .perf_hold_remote  (perf_hold_remote),
+      .perf_hold_ext     (perf_hold_ext),
+      .ecc_count         (ecc_count),
+      .ecc_addr          (ecc_addr),
+      .ecc_uncorrectable (ecc_uncorrectable),
+      .bus_error         (bus_error),
+      .xfer_descriptor   (xfer_descriptor),
+      .xfer_start        (xfer_start),
+      .xfer_busy         (xfer_busy),
+      .xfer_done         (xfer_done),
+      .xfer_error        (xfer_error),
+      .xfer_code         (xfer_code),
+      .xfer_error_address(xfer_error_address),
+      .xfer_event_error  (xfer_event_error),
+      .irq_host          (irq_host)
+  );
+
+  pg_coord #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_UNITS(NUM_UNITS),
+      .UNIT_OPS (OPS)
+  ) u_coord (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .boot_auto              (boot_auto),
+      .boot_request           (boot_request),
+      .fetch_request          (fetch_request),
+      .core_start_request     (core_start_request),
+      .core_halt_request      (core_halt_request),
+      .core_entry_value       (core_entry_value),
+      .boot_table             (boot_table),
+      .num_tasks              (num_tasks),
+      .task_words             (task_words),
+      .remap_core             (remap_core),
+      .num_tasks_write        (num_tasks_write),
+      .num_tasks_value        (num_tasks_value),
+      .table_write            (table_write),
+      .table_write_beat       (table_write_beat),
+      .table_write_data       (table_write_data),
+      .boot_busy              (boot_busy),
+      .boot_done              (boot_done),
+      .boot_error             (boot_error),
+      .tasks_ended            (tasks_ended),
+      .boot_cycles            (boot_cycles),
+      .core_state             (core_state),
+      .task_state             (task_state),
+      .coord_status           (coord_status),
+      .event_boot_done        (event_boot_done),
+      .event_boot_error       (event_boot_error),
+      .event_tasks_ended      (event_tasks_ended),
+      .fetch_req_valid        (fetch_req_valid),
+      .fetch_req_ready        (fetch_req_ready),
+      .fetch_req_addr         (fetch_req_addr),
+      .fetch_req_len          (fetch_req_len),
+      .fetch_rsp_valid        (fetch_rsp_valid),
+      .fetch_rsp_rdata        (fetch_rsp_rdata),
+      .fetch_rsp_err          (fetch_rsp_err),
+      .fetch_rsp_last         (fetch_rsp_last),
+      .dtcm_ready             (dtcm_ready),
+      .core_running           (core_running),
+      .core_halted            (core_halted),
+      .core_exception         (core_exception),
+      .core_cause             (core_cause),
+      .core_start             (core_start),
+      .core_entry             (core_entry),
+      .core_halt_req          (core_halt_req),
+      .core_task_id           (core_task_id),
+      .xfer_direct_valid      (xfer_direct_valid),
+      .xfer_direct_ready      (xfer_direct_ready),
+      .xfer_direct_source     (xfer_direct_source),
+      .xfer_direct_destination(xfer_direct_destination),
+      .xfer_direct_length     (xfer_direct_length),
+      .xfer_event_done        (xfer_event_done),
+      .xfer_event_error       (xfer_event_error)
+  );
+
+  // interrupt lines
+  pg_sync #(
+      .WIDTH(IRQ_LINES)
+  ) u_irq_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(irq_in),
+      .sync_out(irq_sync)
+  );
+
+  // test access port, its debug register captures zero
+  pg_tap u_tap (
+      .jtag_tck        (jtag_tck),
+      .jtag_trst_n     (jtag_trst_n),
+      .jtag_tms        (jtag_tms),
+      .jtag_tdi        (jtag_tdi),
+      .jtag_tdo        (jtag_tdo),
+      .dbg_select      (debug_select),
+      .dbg_capture     (debug_capture),
+      .dbg_shift       (debug_shift),
+      .dbg_update      (debug_update),
+      .dbg_capture_data({DEBUG_DR_W{1'b0}}),
+      .dbg_update_data (debug_update_data)
+  );
+
+  // signals with no consumer in this build
+  assign unused_signals = ^{
+    irq_sync,
+    debug_select,
+    debug_capture,
+    debug_shift,
+    debug_update,
+    debug_update_data,
+    init_req_ready[PORT_DEBUG],
+    init_rsp_valid[PORT_DEBUG],
+    init_rsp_rdata[PORT_DEBUG*DW+:DW],
+    init_rsp_err[PORT_DEBUG*2+:2],
+    init_rsp_last[PORT_DEBUG],
+    tgt_req_id[0+:PORT_AXI*IW],
+    tgt_req_id[PORT_REGS*IW+:IW]
+  };
 
 endmodule

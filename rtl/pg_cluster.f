@@ -1,0 +1,17 @@
++incdir+rtl/include
+-f rtl/core/pg_core.f
+rtl/lib/pg_sync.v
+rtl/lib/pg_fifo.v
+rtl/cluster/pg_bus_slice.v
+rtl/cluster/pg_xbar_decode.v
+rtl/cluster/pg_xbar_arbiter.v
+rtl/cluster/pg_xbar_initiator.v
+rtl/cluster/pg_xbar_target.v
+rtl/cluster/pg_xbar.v
+rtl/cluster/pg_axi_mgr.v
+rtl/cluster/pg_tap.v
+rtl/cluster/pg_xfer.v
+rtl/cluster/pg_regs.v
+rtl/cluster/pg_host.v
+rtl/cluster/pg_coord.v
+rtl/cluster/pg_cluster.v

@@ -11,16 +11,19 @@ ASAP7_SLOW_LIBS := \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+.PRECIOUS: $(BUILD)/syn/%.v
+
 SYNTH_JOBS ?= 8
+SYNTH_FILES_pg_core := rtl/core/pg_core.f
 SYNTH_PARAMS_pg_core := -G UNIT_OPS=18\'o355757
 
-$(BUILD)/syn/%.v: $(RTL_F) syn/pg_core.sdc
+$(BUILD)/syn/%.v: $(RTL_F) syn/pg_core.sdc $(wildcard rtl/*/*.v)
 	@mkdir -p $(BUILD)/syn
 	gatesyn --top $* $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) \
 	  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') \
 	  --sdc syn/pg_core.sdc --same-polarity --threads $(SYNTH_JOBS) $(SYNTH_PARAMS_$*) \
 	  -D PG_ASAP7_MACROS --stat $(BUILD)/syn/$*_cells.txt \
-	  -f $(RTL_F) -o $@ > $(BUILD)/syn/$*_synth.log 2>&1 \
+	  -f $(SYNTH_FILES_$*) -o $@ > $(BUILD)/syn/$*_synth.log 2>&1 \
 	  || { tail -40 $(BUILD)/syn/$*_synth.log; exit 1; }
 
 $(BUILD)/syn/%_timing.txt: $(BUILD)/syn/%.v

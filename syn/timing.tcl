@@ -6,10 +6,31 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 
+# endpoint groups by the stage whose logic ends in them
+set stages {
+  "IF1 fetch"             {u_frontend.u_fetch.* u_frontend.u_ptcm.*}
+  "IF2 predecode"         {*.id_*}
+  "ID decode"             {*.issue_*}
+  "RR register read"      {*.ex1_*}
+  "EX1 execute"           {*.ex2_*}
+  "EX2 accumulate, write" {*.ex3_* u_exec.u_regfile.* u_exec.u_accfile.* u_exec.u_predfile.*}
+  "load-store unit"       {u_lsu.*}
+}
+
 set report [open $::env(REPORT) w]
 puts $report "worst setup slack: [sta::format_time [sta::worst_slack_cmd max] 3]"
 puts $report "total negative setup slack: [sta::format_time [sta::total_negative_slack_cmd max] 3]"
 puts $report "worst hold slack: [sta::format_time [sta::worst_slack_cmd min] 3]"
+puts $report ""
 close $report
-report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -fields {fanout} -digits 3 >> $::env(REPORT)
+
+foreach {stage patterns} $stages {
+  set cells [get_cells -quiet $patterns]
+  set report [open $::env(REPORT) a]
+  puts $report "== $stage: [llength $cells] cells"
+  close $report
+  if {[llength $cells] > 0} {
+    report_checks -path_delay max -to $cells -group_path_count 1 -digits 1 >> $::env(REPORT)
+  }
+}
 exit

@@ -1,0 +1,38 @@
+# unit testbenches of the hardest units: file list, top, runs with seeds and parameters
+
+UNIT_BUILD ?= $(or $(BUILD),build)/unit
+
+UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 xbar-1 xbar-2 xbar8-1
+UNIT_LIST_secded := dv/unit/secded/secded_unit.f
+UNIT_TOP_secded := secded_unit_tb
+UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
+UNIT_TOP_lsu := lsu_unit_tb
+UNIT_LIST_exec := dv/unit/exec/exec_unit.f
+UNIT_TOP_exec := exec_unit_tb
+UNIT_LIST_xbar := dv/unit/xbar/xbar_unit.f
+UNIT_TOP_xbar := pg_xbar_tb
+UNIT_LIST_xbar8 := $(UNIT_LIST_xbar)
+UNIT_TOP_xbar8 := pg_xbar_tb
+UNIT_ARGS_xbar8 := -G NUM_CORES=8
+
+unit_name = $(firstword $(subst -, ,$(1)))
+unit_seed = $(lastword $(subst -, ,$(1)))
+
+.PHONY: unit
+unit: $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(run).result)
+	@failed=0; for run in $(UNIT_RUNS); do \
+	  if [ "$$(cat $(UNIT_BUILD)/$$run.result)" != pass ]; then failed=$$((failed + 1)); \
+	    echo "FAIL unit $$run, log $(UNIT_BUILD)/$$run.log"; fi; \
+	done; \
+	echo "unit tests: $$(( $(words $(UNIT_RUNS)) - failed )) passed, $$failed failed"; [ $$failed -eq 0 ]
+
+$(UNIT_BUILD)/%.result: dv-force
+	@mkdir -p $(@D)
+	@n=$(call unit_name,$*); s=$(call unit_seed,$*); \
+	if timeout 900 $(call sim_run,$(UNIT_LIST_$(call unit_name,$*)),$(UNIT_TOP_$(call unit_name,$*)),$(call unit_seed,$*),+seed=$(call unit_seed,$*) $(UNIT_ARGS_$(call unit_name,$*))) \
+	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
+	@echo "unit $*: $$(cat $@)"
+
+# a single unit run, for example make unit-lsu-2
+unit-%: $(UNIT_BUILD)/%.result
+	@tail -n 3 $(UNIT_BUILD)/$*.log; grep -qx pass $<

@@ -14,6 +14,7 @@ PARAMS_hetero := NUM_CORES=3 NUM_UNITS=4 NUM_REGS=32 UNIT_OPS=36\'h7EF74B7EF
 include tools/tools.mk
 -include dv/dv.mk
 include dv/unit/unit.mk
+include dv/mutants/mutants.mk
 
 # unit testbenches run with the top-level suite
 test: unit

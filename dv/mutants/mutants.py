@@ -46,9 +46,9 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|hold|stall|state|grant|busy|enable|last|halt|start|done|"
-    r"error|interlock|redirect|pending|count|select|request|response")
+    r"error|interlock|redirect|pending|count|select|request|response|rst_n|^\s*(if|else if|case)\b")
 
-SKIP = re.compile(r"^\s*(//|`|input|output|parameter|localparam|module|endmodule|wire\s|reg\s|genvar|end\b|begin\b|else\s*$)")
+SKIP = re.compile(r"^\s*(//|`|input|output|parameter|localparam|module|endmodule|wire\s|reg\s|genvar|end\b|begin\b|else\s*$|for\s*\()")
 
 
 def units():
@@ -125,7 +125,7 @@ def draw(count, seed):
         for place in candidates(files):
             name, number = place.rsplit(":", 1)
             line = (ROOT / name).read_text().splitlines()[int(number) - 1]
-            kind = "control" if CONTROL_WORDS.search(line.split("//")[0]) else "data"
+            kind = "control" if CONTROL_WORDS.search(line.split("//")[0].strip()) else "data"
             pool[kind].append(f"{unit}:{place}")
     next_id = len(rows) + 1
     for kind in ("control", "data"):
@@ -163,14 +163,14 @@ def apply(row, workdir):
     return True
 
 
-def run(selected, timeout):
+def run(selected, timeout, run_all):
     rows = read_table()
     table = units()
     killed = survived = not_run = 0
     for row in rows:
         if selected and row["id"] not in selected:
             continue
-        if not selected and not table.get(row["unit"], (None, None, False))[2]:
+        if not selected and not run_all and not table.get(row["unit"], (None, None, False))[2]:
             continue
         workdir = ROOT / "build" / "mutants" / row["id"]
         if not apply(row, workdir):
@@ -178,7 +178,7 @@ def run(selected, timeout):
             not_run += 1
             continue
         try:
-            result = subprocess.run(["make", "-s", "BUILD=build", row["test"]], cwd=workdir,
+            result = subprocess.run(["make", "-s", "-j4", "BUILD=build", row["test"]], cwd=workdir,
                                     capture_output=True, text=True, timeout=timeout)
         except subprocess.TimeoutExpired:
             print(f"{row['id']}: wall-clock time-out, not a kill")
@@ -208,11 +208,12 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--all", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.ids, args.timeout)
+    return run(args.ids, args.timeout, args.all)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,21 @@
+# one-line RTL mutants: these are deliberate test bugs, each applied to a copy of the tree under build/mutants
+
+MUTANT_CORE_RUNS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch random1
+MUTANT_LSU_RUNS := smoke isa_mem bank ecc
+MUTANT_CLUSTER_RUNS := smoke host jtag reset axi_err multicore
+
+.PHONY: mutants mutants-ci mutant-core mutant-lsu mutant-interconnect mutant-cluster
+
+# catching tests: each fails when any of its runs fails
+mutant-core: $(foreach run,$(MUTANT_CORE_RUNS),test-$(run)-default)
+mutant-lsu: unit-lsu-1 $(foreach run,$(MUTANT_LSU_RUNS),test-$(run)-default)
+mutant-interconnect: unit-xbar-1 test-smoke-default test-multicore-default
+mutant-cluster: $(foreach run,$(MUTANT_CLUSTER_RUNS),test-$(run)-default)
+
+# every row of the table
+mutants:
+	python3 dv/mutants/mutants.py run --all
+
+# the rows of units whose own tests pass, as marked in units.tsv
+mutants-ci:
+	python3 dv/mutants/mutants.py run

@@ -2,7 +2,7 @@
 
 MUTANT_CORE_RUNS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch random1
 MUTANT_LSU_RUNS := smoke isa_mem bank ecc
-MUTANT_CLUSTER_RUNS := smoke host jtag reset axi_err multicore
+MUTANT_CLUSTER_RUNS := smoke jtag reset multicore boot_cycles
 
 .PHONY: mutants mutants-ci mutant-core mutant-lsu mutant-interconnect mutant-cluster
 

@@ -9,7 +9,7 @@ CONFIGS := default minimal maximal hetero
 PARAMS_default := NUM_CORES=4 NUM_UNITS=6 NUM_REGS=64
 PARAMS_minimal := NUM_CORES=1 NUM_UNITS=2 NUM_REGS=32
 PARAMS_maximal := NUM_CORES=8 NUM_UNITS=8 NUM_REGS=64
-PARAMS_hetero := NUM_CORES=3 NUM_UNITS=4 NUM_REGS=32 UNIT_OPS=36\'h7EF74B7EF
+PARAMS_hetero := NUM_CORES=3 NUM_UNITS=4 NUM_REGS=32 UNIT_OPS=36\'h7EF6EB7EF
 
 include tools/tools.mk
 -include dv/dv.mk

@@ -1,0 +1,104 @@
+# top-level tests: lists, configurations and run targets
+
+DV_BUILD ?= $(or $(BUILD),build)/tb
+DV_RTL_F ?= rtl/pg_cluster.f
+DV_TB_F := dv/tb/tb.f
+DV_KNOWN := dv/known_failures.txt
+DV_TOP := tb_top
+DV_TIMEOUT ?= 1800
+
+ifndef SIM_COMMAND
+include tools/sim.mk
+endif
+
+# configurations, as defines of the testbench top
+DV_CONFIGS := default minimal maximal hetero
+DV_DEFINES_default := +define+PG_NUM_CORES=4 +define+PG_NUM_UNITS=6 +define+PG_NUM_REGS=64
+DV_DEFINES_minimal := +define+PG_NUM_CORES=1 +define+PG_NUM_UNITS=2 +define+PG_NUM_REGS=32
+DV_DEFINES_maximal := +define+PG_NUM_CORES=8 +define+PG_NUM_UNITS=8 +define+PG_NUM_REGS=64
+# cores 0 and 2 default, core 1 with its only multiplier on unit 1 (36'o3757_3353_3757)
+DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NUM_REGS=32 \
+  +define+PG_UNIT_OPS_HEX=7EF6EB7EF
+
+# runs: directed tests on seed 1, random programs on several seeds, and the design-review
+# cases of dv/tests/review_tests.txt (test, configurations, finding) on the configurations listed there
+DV_TESTS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch bank ecc multicore \
+  axi_err host jtag reset boot_cycles
+DV_RANDOM_SEEDS := 1 2 3
+DV_REVIEW_LIST := dv/tests/review_tests.txt
+dv_review_runs = $(shell awk '!/^\#/ { for (i = 2; i < NF; i++) if ($$i == "$(1)") print $$1 }' $(DV_REVIEW_LIST))
+DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS))
+$(foreach config,$(DV_CONFIGS),$(eval DV_RUNS_$(config) := $(DV_RUNS) $(call dv_review_runs,$(config))))
+
+# these runs start from a random initial state of the cluster
+DV_RANDOM_INIT := smoke random3
+
+dv_test = $(if $(filter random%,$(1)),random,$(1))
+dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),1)
+dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1))
+dv_results = $(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
+
+DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.sv dv/tests/*.svh dv/model/*.sv) \
+  $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
+
+.PHONY: test test-verilator dv-force
+dv-force:
+
+# every run writes pass or fail into its result file and never stops make, so that
+# the summary can weigh each failure against the known-failures list
+$(DV_BUILD)/sim/%.result: dv-force
+	@mkdir -p $(@D)
+	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster)) \
+	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
+	@echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
+
+# Verilator runs the same tests, one build per configuration
+DV_VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique
+DV_VERILATOR_JOBS ?= 4
+
+$(DV_BUILD)/verilator/%/sim: $(DV_SOURCES)
+	@mkdir -p $(@D)
+	verilator $(DV_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) -f $(DV_TB_F) -f $(DV_RTL_F) \
+	  $(DV_DEFINES_$*) -Mdir $(@D) -o sim -j $(DV_VERILATOR_JOBS) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+.SECONDEXPANSION:
+$(DV_BUILD)/verilator/%.result: $$(@D)/sim dv-force
+	@if timeout $(DV_TIMEOUT) $(@D)/sim $(call dv_plusargs,$(*F),$(*D)) +verilator+seed+$(call dv_seed,$(*F)) \
+	  +verilator+error+limit+1000000 $(if $(filter $(*F),$(DV_RANDOM_INIT)),+verilator+rand+reset+2) \
+	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
+	@echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
+
+# a failure listed in the known-failures file is reported and does not fail the target,
+# and a listed run that passes is reported as well
+define dv_summary
+	@unexpected=0; known=0; passed=0; fixed=0; \
+	for result in $(1); do \
+	  config=$$(basename $$(dirname $$result)); run=$$(basename $$result .result); name=$$run-$$config; \
+	  reason=$$(grep -v '^#' $(DV_KNOWN) | awk -v name=$$name '$$1 == name { $$1 = ""; print substr($$0, 2) }'); \
+	  if [ "$$(cat $$result)" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ -n "$$reason" ]; then fixed=$$((fixed + 1)); echo "UNEXPECTED PASS $$name (listed: $$reason)"; fi; \
+	  elif [ -n "$$reason" ]; then \
+	    known=$$((known + 1)); echo "KNOWN FAILURE $$name: $$reason"; \
+	  else \
+	    unexpected=$$((unexpected + 1)); echo "FAIL $$name, log $${result%.result}.log"; \
+	  fi; \
+	done; \
+	echo "$(2): $$passed runs passed, $$known known failures, $$unexpected unexpected failures, $$fixed listed runs passed"; \
+	[ $$unexpected -eq 0 ]
+endef
+
+test: $(call dv_results,sim)
+	$(call dv_summary,$(call dv_results,sim),simulator)
+
+test-verilator: $(call dv_results,verilator)
+	$(call dv_summary,$(call dv_results,verilator),verilator)
+
+# one run: make test-RUN-CONFIG, for example test-isa_alu-default or test-random2-maximal
+define dv_run_target
+.PHONY: test-$(1)-$(2)
+test-$(1)-$(2): $(DV_BUILD)/sim/$(2)/$(1).result
+	@tail -n 2 $(DV_BUILD)/sim/$(2)/$(1).log; grep -qx pass $$<
+endef
+$(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(eval $(call dv_run_target,$(run),$(config)))))

@@ -1,0 +1,597 @@
+package pg_test_pkg;
+
+  import pg_isa_pkg::*;
+  import pg_tb_pkg::*;
+
+  // external memory layout used by every test
+  localparam bit [31:0] TABLE_ADDR = 32'h4000_0000;
+  localparam bit [31:0] PROG_AREA = 32'h4001_0000;
+  localparam bit [31:0] PROG_STRIDE = 32'h0000_8000;
+  localparam bit [31:0] DATA_AREA = 32'h4010_0000;
+  localparam bit [31:0] DATA_STRIDE = 32'h0001_0000;
+  localparam bit [31:0] SCRATCH_AREA = 32'h4020_0000;
+  localparam bit [31:0] SCRATCH_STRIDE = 32'h0000_1000;
+
+  // data TCM layout of the test programs
+  localparam int DATA_DST = 'h1000;
+  localparam int DATA_BYTES = 'h800;
+  localparam int STORE_AREA = 'h2000;
+
+  // resources an operation reads and writes: registers 0..63, predicates 64..71,
+  // accumulators 72..75, data memory 80
+  localparam int RES_PRED = 64;
+  localparam int RES_ACC = 72;
+  localparam int RES_MEMORY = 80;
+
+  function automatic void op_resources(slot_t op, ref int reads[$], ref int writes[$]);
+    int cls;
+    int code;
+    cls = f_class(op);
+    code = f_op(op);
+    reads.delete();
+    writes.delete();
+    if (cls == CLASS_NOP) return;
+    if (f_pred(op) != 0) reads.push_back(RES_PRED + f_pred(op));
+    case (cls)
+      CLASS_ALU:
+        case (code)
+          ALU_RR: begin
+            if (f_fn(op) != FN_MFSR) reads.push_back(f_ra(op));
+            if (f_fn(op) != FN_MFSR && f_fn(op) != FN_MOV) reads.push_back(f_rb(op));
+            writes.push_back(f_rd(op));
+          end
+          ALU_MOVI: writes.push_back(f_rd(op));
+          ALU_MOVHI: begin
+            reads.push_back(f_rd(op));
+            writes.push_back(f_rd(op));
+          end
+          ALU_CMP: begin
+            reads.push_back(f_ra(op));
+            reads.push_back(f_rb(op));
+            writes.push_back(RES_PRED + f_pd(op));
+          end
+          ALU_CMPI: begin
+            reads.push_back(f_ra(op));
+            writes.push_back(RES_PRED + f_pd(op));
+          end
+          default: begin
+            reads.push_back(f_ra(op));
+            writes.push_back(f_rd(op));
+          end
+        endcase
+      CLASS_SHIFT: begin
+        reads.push_back(f_ra(op));
+        if (code == SHIFT_RR) reads.push_back(f_rb(op));
+        writes.push_back(f_rd(op));
+      end
+      CLASS_MAC:
+        case (code)
+          MAC_MUL: begin
+            reads.push_back(f_ra(op));
+            reads.push_back(f_rb(op));
+            writes.push_back(f_rd(op));
+          end
+          MAC_ACCRD: begin
+            reads.push_back(RES_ACC + f_acc_src(op));
+            writes.push_back(f_rd(op));
+          end
+          MAC_ACCWR: begin
+            reads.push_back(f_ra(op));
+            writes.push_back(RES_ACC + f_acc(op));
+          end
+          default: begin
+            reads.push_back(f_ra(op));
+            reads.push_back(f_rb(op));
+            if (code != MAC_MACZ) reads.push_back(RES_ACC + f_acc(op));
+            writes.push_back(RES_ACC + f_acc(op));
+          end
+        endcase
+      CLASS_MEM: begin
+        reads.push_back(f_ra(op));
+        if (code >= MEM_STW) begin
+          reads.push_back(f_rd(op));
+          writes.push_back(RES_MEMORY);
+        end else begin
+          reads.push_back(RES_MEMORY);
+          writes.push_back(f_rd(op));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // operator mix of one core
+  class pg_core_view;
+    int core;
+    int num_units;
+    int num_regs;
+    bit [2:0] ops[MAX_UNITS];
+
+    function new(int core_index, int units, int registers, bit [191:0] unit_ops, int cores);
+      core = core_index;
+      num_units = units;
+      num_regs = registers;
+      for (int unit = 0; unit < MAX_UNITS; unit++)
+        ops[unit] = (unit < units) ? unit_mix(unit_ops, cores, units, core_index, unit) : 3'b000;
+    endfunction
+
+    function bit is_lsu(int unit);
+      return unit >= num_units - 2;
+    endfunction
+
+    function bit capable(int unit, int cls);
+      if (unit >= num_units) return 0;
+      case (cls)
+        CLASS_NOP: return 1;
+        CLASS_ALU: return ops[unit][OPS_ALU];
+        CLASS_SHIFT: return ops[unit][OPS_SHIFT];
+        CLASS_MAC: return ops[unit][OPS_MAC];
+        CLASS_MEM: return is_lsu(unit);
+        CLASS_CTRL: return unit == 0;
+        default: return 1;
+      endcase
+    endfunction
+
+    // scarce slots are taken last
+    function int scarcity(int unit);
+      return int'(ops[unit][OPS_SHIFT]) + int'(ops[unit][OPS_MAC]) + 2 * int'(is_lsu(unit)) + 2 * int'(unit == 0);
+    endfunction
+
+    function int units_with(int cls);
+      int count;
+      count = 0;
+      for (int unit = 0; unit < num_units; unit++) if (capable(unit, cls)) count++;
+      return count;
+    endfunction
+
+    function int nth_unit_with(int cls, int nth);
+      int count;
+      count = 0;
+      for (int unit = 0; unit < num_units; unit++) begin
+        if (capable(unit, cls)) begin
+          if (count == nth) return unit;
+          count++;
+        end
+      end
+      return -1;
+    endfunction
+  endclass
+
+  // a program under construction, bundle by bundle
+  class pg_program;
+    pg_core_view view;
+    bundle_t bundles[$];
+    bit [7:0] used[$];
+    string labels[int];
+    int open_bundle = -1;
+
+    function new(pg_core_view core_view);
+      view = core_view;
+    endfunction
+
+    function int size();
+      return bundles.size();
+    endfunction
+
+    function int new_bundle();
+      bundles.push_back('0);
+      used.push_back('0);
+      return bundles.size() - 1;
+    endfunction
+
+    function void mark(string label);
+      labels[bundles.size()] = label;
+    endfunction
+
+    // place in a given slot, without any rule check
+    function void put(int index, int slot, slot_t op);
+      while (bundles.size() <= index) void'(new_bundle());
+      bundles[index] = bundle_set(bundles[index], slot, op);
+      used[index][slot] = 1'b1;
+    endfunction
+
+    function int free_slot(int index, slot_t op, int preferred);
+      int best;
+      if (preferred >= 0) begin
+        if (preferred < view.num_units && !used[index][preferred] && view.capable(preferred, f_class(op)))
+          return preferred;
+      end
+      best = -1;
+      for (int unit = 0; unit < view.num_units; unit++) begin
+        if (!used[index][unit] && view.capable(unit, f_class(op))) begin
+          if (best < 0 || view.scarcity(unit) < view.scarcity(best)) best = unit;
+        end
+      end
+      return best;
+    endfunction
+
+    // place in a free slot that can run it, the preferred one first; -1 when none is left
+    function int place(int index, slot_t op, int preferred = -1);
+      int slot;
+      while (bundles.size() <= index) void'(new_bundle());
+      slot = free_slot(index, op, preferred);
+      if (slot >= 0) put(index, slot, op);
+      return slot;
+    endfunction
+
+    function bit try_add(slot_t ops[$]);
+      int index;
+      int order[$];
+      index = new_bundle();
+      // most constrained operation first
+      for (int count = 0; count <= MAX_UNITS + 1; count++)
+        foreach (ops[entry]) begin
+          int units;
+          units = (f_class(ops[entry]) == CLASS_NOP) ? MAX_UNITS + 1 : view.units_with(f_class(ops[entry]));
+          if (units == count) order.push_back(entry);
+        end
+      foreach (order[entry]) begin
+        if (f_class(ops[order[entry]]) == CLASS_NOP) continue;
+        if (place(index, ops[order[entry]]) < 0) begin
+          void'(bundles.pop_back());
+          void'(used.pop_back());
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    // appends an operation as if the listing ran one operation at a time: it joins the last
+    // bundle only when that bundle has a legal free slot and writes nothing the operation
+    // reads or writes
+    function int pack(slot_t op);
+      int index;
+      int reads[$];
+      int writes[$];
+      bit blocked;
+      if (f_class(op) == CLASS_CTRL) $fatal(1, "control operations are placed explicitly");
+      op_resources(op, reads, writes);
+      index = bundles.size() - 1;
+      blocked = (index < 0) || (index != open_bundle);
+      if (!blocked) begin
+        for (int slot = 0; slot < view.num_units; slot++) begin
+          int other_reads[$];
+          int other_writes[$];
+          if (!used[index][slot]) continue;
+          op_resources(bundle_get(bundles[index], slot), other_reads, other_writes);
+          foreach (other_writes[w]) begin
+            foreach (reads[r]) if (reads[r] == other_writes[w]) blocked = 1;
+            foreach (writes[r]) if (writes[r] == other_writes[w]) blocked = 1;
+          end
+        end
+      end
+      if (!blocked && free_slot(index, op, -1) >= 0) begin
+        void'(place(index, op));
+        return index;
+      end
+      open_bundle = add1(op);
+      return open_bundle;
+    endfunction
+
+    // the next packed operation starts a new bundle
+    function void seal();
+      open_bundle = -1;
+    endfunction
+
+    // one new bundle holding all of ops; a bundle that cannot hold them is a test bug
+    function int add(slot_t ops[$]);
+      if (!try_add(ops)) begin
+        string text;
+        text = "";
+        foreach (ops[entry]) text = {text, disasm(ops[entry]), "; "};
+        $fatal(1, "core %0d: no legal placement for bundle %0d: %s", view.core, bundles.size(), text);
+      end
+      return bundles.size() - 1;
+    endfunction
+
+    function int add1(slot_t op);
+      slot_t ops[$];
+      ops.push_back(op);
+      return add(ops);
+    endfunction
+
+    function int add2(slot_t first, slot_t second);
+      slot_t ops[$];
+      ops.push_back(first);
+      ops.push_back(second);
+      return add(ops);
+    endfunction
+
+    function void nops(int count);
+      repeat (count) void'(new_bundle());
+    endfunction
+
+    // boot self-test leaves registers, predicates and accumulators unspecified, so every
+    // program that reads one it has not written starts by clearing all of them
+    function void init_state();
+      slot_t ops[$];
+      void'(add1(enc_movi(0, 0)));
+      for (int r = 1; r < view.num_regs; r++) begin
+        ops.push_back(enc_movi(r, 0));
+        if (ops.size() == view.num_units || r == view.num_regs - 1) begin
+          void'(add(ops));
+          ops.delete();
+        end
+      end
+      for (int p = 1; p < 8; p++) begin
+        ops.push_back(enc_cmpi(COND_NE, p, 0, 0));
+        if (ops.size() == view.num_units || p == 7) begin
+          void'(add(ops));
+          ops.delete();
+        end
+      end
+      for (int a = 0; a < 4; a++) void'(add1(enc_accwr(a, 0)));
+    endfunction
+
+    // halt, then two empty bundles so nothing past the end is fetched as code
+    function void finish();
+      void'(add1(enc_halt()));
+      nops(2);
+    endfunction
+
+    // loads a 32-bit constant with MOVI and MOVHI in two bundles
+    function void load_constant(int rd, bit [31:0] value);
+      void'(add1(enc_movi(rd, int'(value[15:0]))));
+      void'(add1(enc_movhi(rd, int'(value[31:16]))));
+    endfunction
+
+    function void load_constants(int rd[$], bit [31:0] value[$]);
+      slot_t low[$];
+      slot_t high[$];
+      foreach (rd[entry]) begin
+        low.push_back(enc_movi(rd[entry], int'(value[entry][15:0])));
+        high.push_back(enc_movhi(rd[entry], int'(value[entry][31:16])));
+        if (low.size() == view.num_units || entry == rd.size() - 1) begin
+          void'(add(low));
+          void'(add(high));
+          low.delete();
+          high.delete();
+        end
+      end
+    endfunction
+
+    function bit [3:0] required_classes();
+      bit [3:0] req;
+      req = 4'b0001;
+      foreach (bundles[index])
+        for (int slot = 0; slot < view.num_units; slot++) begin
+          case (f_class(bundle_get(bundles[index], slot)))
+            CLASS_SHIFT: req[1] = 1'b1;
+            CLASS_MAC: req[2] = 1'b1;
+            CLASS_MEM: req[3] = 1'b1;
+            default: ;
+          endcase
+        end
+      return req;
+    endfunction
+
+    function void print(string title);
+      $display("%s: core %0d, %0d bundles", title, view.core, bundles.size());
+      foreach (bundles[index])
+        $display("  %4d  %s%s", index, disasm_bundle(bundles[index], view.num_units),
+                 labels.exists(index) ? {"    ; ", labels[index]} : "");
+    endfunction
+  endclass
+
+  // what one task brings: its program and data images
+  class pg_task_image;
+    int core;
+    bundle_t bundles[$];
+    bit [31:0] data[$];
+    int data_dst;
+    int entry;
+    bit [3:0] req;
+
+    function new(int core_index);
+      core = core_index;
+      data_dst = DATA_DST;
+      entry = 0;
+      req = 4'b0001;
+    endfunction
+
+    function void take(pg_program prog);
+      bundles = prog.bundles;
+      req = prog.required_classes();
+      if (data.size() > 0) req[3] = 1'b1;
+    endfunction
+
+    // the data image length is a multiple of 16 bytes
+    function void pad_data();
+      while (data.size() % 4 != 0) data.push_back('0);
+    endfunction
+  endclass
+
+  // random legal programs: every legality rule and the core's operator mix are kept
+  class pg_random_program;
+    pg_core_view view;
+    pg_rng rng;
+    pg_program prog;
+    int body_bundles;
+    int loops_placed;
+    int branches_placed;
+
+    // r0 data area, r1 store area, r2 external scratch; random operations never write them
+    localparam int BASE_DATA = 0;
+    localparam int BASE_STORE = 1;
+    localparam int BASE_EXT = 2;
+    localparam int FIRST_DATA_REG = 4;
+
+    function new(pg_core_view core_view, int unsigned seed, int bundles);
+      view = core_view;
+      rng = new(seed);
+      body_bundles = bundles;
+      prog = new(core_view);
+      loops_placed = 0;
+      branches_placed = 0;
+    endfunction
+
+    function int random_register();
+      return rng.range(FIRST_DATA_REG, view.num_regs - 1);
+    endfunction
+
+    function int source_register();
+      // bases are read now and then as plain operands
+      if (rng.percent(10)) return rng.range(0, FIRST_DATA_REG - 1);
+      return random_register();
+    endfunction
+
+    function int random_imm10();
+      return rng.range(-512, 511);
+    endfunction
+
+    function slot_t alu_op(int rd, int pd);
+      int choice;
+      choice = rng.below(18);
+      case (choice)
+        0, 1, 2, 3, 4, 5, 6, 7, 8, 9:
+          return enc_alu_rr(choice, rd, source_register(), source_register());
+        10: return enc_mov(rd, source_register());
+        11: return enc_mfsr(rd, rng.range(0, 3));
+        12: return enc_addi(rd, source_register(), random_imm10());
+        13: return rng.percent(50) ? enc_andi(rd, source_register(), random_imm10()) :
+                   enc_ori(rd, source_register(), random_imm10());
+        14: return enc_movi(rd, rng.range(-32768, 32767));
+        15: return enc_movhi(rd, rng.range(0, 65535));
+        16: return enc_cmp(rng.range(0, 5), pd, source_register(), source_register());
+        default: return enc_cmpi(rng.range(0, 5), pd, source_register(), random_imm10());
+      endcase
+    endfunction
+
+    function slot_t shift_op(int rd);
+      int choice;
+      choice = rng.below(3);
+      case (choice)
+        0: return enc_raw(CLASS_SHIFT, SHIFT_RR, rd, source_register(), source_register(), rng.range(0, 4));
+        1: return enc_shamt(CLASS_SHIFT, SHIFT_RI, rd, source_register(), rng.range(0, 31), rng.range(0, 4));
+        default: return enc_sat(rd, source_register(), rng.range(0, 31));
+      endcase
+    endfunction
+
+    function slot_t mac_op(int rd, int acc);
+      int choice;
+      choice = rng.below(6);
+      case (choice)
+        0: return enc_mul(rd, source_register(), source_register(), rng.range(0, 7));
+        1: return enc_mac(acc, source_register(), source_register(), rng.range(0, 7));
+        2: return enc_msu(acc, source_register(), source_register(), rng.range(0, 7));
+        3: return enc_macz(acc, source_register(), source_register(), rng.range(0, 7));
+        4: return enc_accrd(rd, rng.range(0, 3), rng.range(0, 31), rng.percent(50), rng.percent(50));
+        default: return enc_accwr(acc, source_register());
+      endcase
+    endfunction
+
+    function slot_t mem_op(int rd);
+      int base;
+      int offset;
+      int op;
+      int draw;
+      draw = rng.below(100);
+      if (draw < 10) begin
+        base = BASE_EXT;
+        offset = rng.range(0, 255);
+      end else if (draw < 55) begin
+        base = BASE_DATA;
+        offset = rng.range(-64, DATA_BYTES < 511 ? DATA_BYTES : 511);
+      end else begin
+        base = BASE_STORE;
+        offset = rng.range(-16, 255);
+      end
+      op = rng.range(0, 7);
+      // stores never write the data image, so its loads stay comparable with memory alone
+      if (base == BASE_DATA && op >= MEM_STW) base = BASE_STORE;
+      if (op >= MEM_STW) return enc_imm10(CLASS_MEM, op, source_register(), base, offset);
+      return enc_imm10(CLASS_MEM, op, rd, base, offset);
+    endfunction
+
+    // one bundle of random operations at the end of the program
+    function void random_bundle(bit allow_control, int remaining);
+      int index;
+      bit [63:0] regs_taken;
+      bit [7:0] preds_taken;
+      bit [3:0] accs_taken;
+      index = prog.new_bundle();
+      regs_taken = '0;
+      preds_taken = '0;
+      accs_taken = '0;
+      for (int unit = 0; unit < view.num_units; unit++) begin
+        slot_t op;
+        int rd;
+        int pd;
+        int acc;
+        int draw;
+        op = enc_nop();
+        do rd = random_register(); while (regs_taken[rd]);
+        do pd = rng.range(1, 7); while (preds_taken[pd]);
+        do acc = rng.range(0, 3); while (accs_taken[acc] && accs_taken != 4'hF);
+        draw = rng.below(100);
+        if (unit == 0 && allow_control && draw < 8) begin
+          op = control_op(index, remaining);
+        end else if (draw < 20) begin
+          op = enc_nop();
+        end else if (view.is_lsu(unit) && draw < 55) begin
+          op = mem_op(rd);
+        end else if (view.capable(unit, CLASS_MAC) && draw < 70) begin
+          op = mac_op(rd, acc);
+          if ((f_op(op) != MAC_MUL && f_op(op) != MAC_ACCRD) && accs_taken[acc]) op = enc_mul(rd, rd, rd, 0);
+        end else if (view.capable(unit, CLASS_SHIFT) && draw < 82) begin
+          op = shift_op(rd);
+        end else begin
+          op = alu_op(rd, pd);
+        end
+        if (f_class(op) != CLASS_NOP && f_class(op) != CLASS_CTRL && rng.percent(20))
+          op = with_pred(op, rng.range(0, 7), rng.percent(50));
+        // book the destination
+        case (f_class(op))
+          CLASS_ALU:
+            if (f_op(op) == ALU_CMP || f_op(op) == ALU_CMPI) preds_taken[f_pd(op)] = 1'b1;
+            else regs_taken[f_rd(op)] = 1'b1;
+          CLASS_SHIFT: regs_taken[f_rd(op)] = 1'b1;
+          CLASS_MAC:
+            if (f_op(op) == MAC_MUL || f_op(op) == MAC_ACCRD) regs_taken[f_rd(op)] = 1'b1;
+            else accs_taken[f_acc(op)] = 1'b1;
+          CLASS_MEM: if (f_op(op) <= MEM_LDBU) regs_taken[f_rd(op)] = 1'b1;
+          default: ;
+        endcase
+        prog.put(index, unit, op);
+      end
+    endfunction
+
+    // forward branches and counted loops only, so every program ends
+    function slot_t control_op(int index, int remaining);
+      int draw;
+      draw = rng.below(100);
+      if (draw < 60 && remaining > 4) begin
+        branches_placed++;
+        return with_pred(enc_br(rng.range(1, remaining < 10 ? remaining - 1 : 9)), rng.range(0, 7), rng.percent(50));
+      end
+      if (remaining > 8 && loops_placed < 4) begin
+        int end_offset;
+        loops_placed++;
+        end_offset = rng.range(3, remaining - 2 < 10 ? remaining - 2 : 10);
+        return enc_loop(rng.below(2), rng.range(0, 3), end_offset);
+      end
+      return enc_nop();
+    endfunction
+
+    function pg_program generate_program(int core_index);
+      int regs[$];
+      bit [31:0] values[$];
+      prog.init_state();
+      regs.push_back(BASE_DATA);
+      values.push_back(DATA_DST);
+      regs.push_back(BASE_STORE);
+      values.push_back(STORE_AREA);
+      regs.push_back(BASE_EXT);
+      values.push_back(SCRATCH_AREA + SCRATCH_STRIDE * core_index);
+      for (int r = FIRST_DATA_REG; r < view.num_regs; r += 3) begin
+        regs.push_back(r);
+        values.push_back(rng.next());
+      end
+      prog.load_constants(regs, values);
+      for (int count = 0; count < body_bundles; count++) random_bundle(1, body_bundles - count);
+      prog.finish();
+      return prog;
+    endfunction
+  endclass
+
+endpackage

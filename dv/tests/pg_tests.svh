@@ -1,0 +1,72 @@
+  `include "test_smoke.svh"
+  `include "test_isa_alu.svh"
+  `include "test_isa_shift.svh"
+  `include "test_isa_mac.svh"
+  `include "test_isa_mem.svh"
+  `include "test_isa_ctrl.svh"
+  `include "test_isa_illegal.svh"
+  `include "test_fwd.svh"
+  `include "test_cmp_branch.svh"
+  `include "test_bank.svh"
+  `include "test_ecc.svh"
+  `include "test_multicore.svh"
+  `include "test_axi_err.svh"
+  `include "test_host.svh"
+  `include "test_jtag.svh"
+  `include "test_reset.svh"
+  `include "test_random.svh"
+  `include "test_boot_cycles.svh"
+  `include "test_review.svh"
+
+  // each test runs in a process of its own: Verilator puts the tasks that a process calls
+  // into that process's function, and one function for the whole suite is more than the
+  // C++ compiler copes with
+  string test_catalog[$];
+  int    selected_test = -1;
+  bit    test_finished = 0;
+
+`define PG_TEST(NAME) \
+  initial begin \
+    int number; \
+    number = test_catalog.size(); \
+    test_catalog.push_back(`"NAME`"); \
+    wait (selected_test == number); \
+    test_``NAME(); \
+    test_finished = 1; \
+  end
+
+  `PG_TEST(smoke)
+  `PG_TEST(isa_alu)
+  `PG_TEST(isa_shift)
+  `PG_TEST(isa_mac)
+  `PG_TEST(isa_mem)
+  `PG_TEST(isa_ctrl)
+  `PG_TEST(isa_illegal)
+  `PG_TEST(fwd)
+  `PG_TEST(cmp_branch)
+  `PG_TEST(bank)
+  `PG_TEST(ecc)
+  `PG_TEST(multicore)
+  `PG_TEST(axi_err)
+  `PG_TEST(host)
+  `PG_TEST(jtag)
+  `PG_TEST(reset)
+  `PG_TEST(random)
+  `PG_TEST(boot_cycles)
+  `PG_TEST(r2_merge_ext)
+  `PG_TEST(r2_pred_forward)
+  `PG_TEST(r2_default_mix)
+  `PG_TEST(r2_uninit_store)
+  `PG_TEST(dr1_write_port)
+  `PG_TEST(dr18_mac_chain)
+  `PG_TEST(dr19_defect_record)
+
+  task automatic run_test(string name);
+    #1;
+    foreach (test_catalog[index]) if (test_catalog[index] == name) selected_test = index;
+    if (selected_test < 0) begin
+      fail($sformatf("unknown test %s", name));
+      return;
+    end
+    wait (test_finished);
+  endtask

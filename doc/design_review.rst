@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second review worked six further cases through the revised plan. Every finding below was fixed in the plan before RTL was written. The last column names the test or run that covers the finding, with the planned test of :doc:`verification` where none exists yet.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second review worked six further cases through the revised plan. Every finding below was fixed in the plan before RTL was written. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -15,139 +15,139 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A local load needs RAM access, bank steering, SECDED correction, alignment and the register write in EX2, about 2.75 ns against a 2.5 ns cycle.
      - serious
      - Correction and alignment move to a new EX3 (load latency 3), with the multi-cycle operation rule for the load's write port.
-     - not yet written (planned: ``pipe_load_use``, synthesis timing)
+     - ``dr1_write_port`` and ``fwd``, passing at the four builds. ``make synth-core`` for the timing of the load path
    * - DR-2
      - Tag compares, forwarding-fault lookup and a serial allocation of idle units take 3.25 ns in ID at 6 units and 4 ns at 8.
      - serious
      - Static capability is computed in IF2, and ID makes one reroute pick. Other operations are delayed.
-     - not yet written (planned: ``router_two_faults``, synthesis timing)
+     - not yet written, router not built (planned: ``router_two_faults``, synthesis timing of ID with the router)
    * - DR-3
      - Operand select, address add, decode, conflict test and macro steering overflow EX1, and the conflict stall reaches the front end after the bundle has moved on.
      - serious
      - The address is registered in EX1, banks arbitrate in EX2, and events after ID hold the whole pipeline.
-     - not yet written (planned: ``mem_bank_conflict``, synthesis timing)
+     - ``bank`` at the four builds and ``unit-lsu-1`` to ``unit-lsu-3``, all passing. ``make synth-core`` for the EX1 and EX2 timing
    * - DR-4
      - A bank-conflict stall of the front end only lets the next bundle reach EX1 a cycle late, so its operand arrives on a faulty write-back path instead of the healthy result path the router checked.
      - serious
      - All interlocks are decided in ID, and later events hold every stage and forwarding register.
-     - not yet written (planned: ``router_hold_paths``)
+     - not yet written, router not built (planned: ``router_hold_paths``)
    * - DR-5
      - With unit 5's operand-A mux faulty, {st r1,[r2] on unit 4; ld r3,[r2] on unit 5} delays the load, which then reads the new word. A delayed lower-slot store to the same word as another store loses its order as well.
      - serious
      - Memory operations of a split keep bundle order, loads before stores and stores in slot order.
-     - not yet written (planned: ``router_split_memory_order``)
+     - not yet written, router not built (planned: ``router_split_memory_order``)
    * - DR-6
      - An engine rotation through units 4 and 5 exchanges two stores to one word, so memory keeps the wrong value although the bundle is a permutation.
      - serious
      - The engine never exchanges two stores and marks such a bundle. The router never exchanges them either.
-     - not yet written (planned: ``engine_store_pair``)
+     - not yet written, engine not built (planned: ``engine_store_pair``)
    * - DR-7
      - With two MACs faulty, a bundle of three MACs needs two extra issue cycles, and at 8 units a fourth issue cycle would read its own bundle's results.
      - serious
      - A split takes as many cycles as needed, with operands captured at the original read and completed by older results only.
-     - not yet written (planned: ``router_multi_cycle_split``)
+     - not yet written, router not built (planned: ``router_multi_cycle_split``)
    * - DR-8
      - A fault in a core's only multiplier leaves the engine marking bundles and reporting done, so the core halts at its first MAC after release.
      - serious
      - The local phase checks the core's healthy classes against its task's required classes, and a missing class makes it self-repair failed.
-     - not yet written (planned: ``boot_single_multiplier``)
+     - not yet written, self-test and global phase not built (planned: ``boot_single_multiplier``)
    * - DR-9
      - A master loses its role between writing a remap entry and finishing the image reload, and the next master finds the remap done and the image torn.
      - serious
      - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. AXI waits count as progress.
-     - not yet written (planned: ``boot_master_failure``)
+     - not yet written, election and global phase not built (planned: ``boot_master_failure``)
    * - DR-10
      - At boot the firewall refuses the self-test's defect-table writes, and a core whose guard declined is never loaded before foreign repair.
      - serious
      - Until it reports, a repair port may write its own fault map, defect-table row and defect record. The master loads a declined core's images before rebinding them.
-     - not yet written (planned: ``boot_guard_declined``)
+     - not yet written, guard, firewall and global phase not built (planned: ``boot_guard_declined``)
    * - DR-11
      - A FIR loop that keeps every MAC busy splits every bundle after one MAC fault, and no rebinding can do better than +50%.
      - serious
      - The default mix has spare MAC units beyond what the kernels keep busy, and kernels are reported with the resource that bounds them (see R2-4).
-     - not yet written (planned: kernel performance run)
+     - not yet run, router and engine not built (planned: kernel performance run)
    * - DR-12
      - MISRs on the register write port miss the accumulate result and the saturation logic, and random operands take millions of cycles to saturate an accumulator.
      - serious
      - The MISR compresses every operator output, and test mode preloads accumulators and applies corner patterns.
-     - not yet written (planned: kyupy localization run, ``selftest_diagnosis``)
+     - not yet written, self-test not built (planned: kyupy localization run, ``selftest_diagnosis``)
    * - DR-13
      - Two byte stores to one word in one bundle lose a byte, and a load right after a byte store reads the old byte.
      - serious
      - A merge buffer per port with its own bank cycle, and later accesses see merged data.
-     - not yet written (planned: ``mem_subword``)
+     - ``r2_merge_ext`` and ``isa_mem`` at the four builds and ``unit-lsu-1`` to ``unit-lsu-3``, all passing
    * - DR-14
      - A branch right after the compare that sets its predicate resolves in ID while the compare is still in RR.
      - serious
      - A control operation waits in ID until every older write of its predicate is done.
-     - not yet written (planned: ``pipe_predicate_branch``)
+     - ``cmp_branch``, passing at the four builds
    * - DR-15
      - A TAP reset during a debug access lets the aborted access's response arrive later and be taken as the next access's data.
      - minor
      - The clock side discards owed responses and answers busy until none remain.
-     - not yet written (planned: ``jtag_reset_debug_access``)
+     - not yet written, debug module not built (planned: ``jtag_reset_debug_access``)
    * - DR-16
      - An operation rerouted onto unit 0 collides with a CALL link write or a loop count read through unit 0's ports.
      - minor
      - Unit 0 is idle only under control operations that use none of its ports.
-     - not yet written (planned: ``router_unit0_control``)
+     - not yet written, router not built (planned: ``router_unit0_control``)
    * - DR-17
      - A sub-word store over a double-bit error re-encodes corrupt data with clean check bits.
      - minor
      - The merge writes nothing and raises the error event.
-     - not yet written (planned: ``mem_ecc``)
+     - ``ecc`` at the four builds and ``unit-lsu-1`` to ``unit-lsu-3``, all passing
    * - DR-18
      - Read literally, a MAC chain into one accumulator interlocks every cycle.
      - minor
      - The accumulator file is read and written in EX2, so a chain runs at one per cycle.
-     - not yet written (planned: ``isa_mac``)
+     - ``dr18_mac_chain``, passing at the four builds
    * - DR-19
      - A data-image load overwrites the defect record.
      - minor
      - The top 256 bytes of each data TCM are reserved for the record.
-     - not yet written (planned: ``boot_one_fault_each``)
+     - ``dr19_defect_record``, a known failure at the four builds because the guard that writes MARKER is not built
    * - DR-20
      - The engine judges forwarding by bundle distance and approves placements that the router must then stall.
      - minor
      - The engine models the interlocks.
-     - not yet written (planned: FALLBACK_UNMARKED in the kernel performance run)
+     - not yet run, engine not built (planned: FALLBACK_UNMARKED in the kernel performance run)
    * - DR-21
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - not yet written (planned: ``engine_time``, boot repair cycles at 8 units)
+     - not yet written, engine not built (planned: ``engine_time``, boot repair cycles at 8 units)
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor
      - Layout runs unit by unit or at reduced sizes, as the README states.
-     - not yet written (planned: layout flow)
+     - not yet run (planned: layout flow)
    * - R2-1
      - A byte store's merge reads word W, a store of the next bundle or an external write then writes W, and the merge's write-back restores the stale word. Two sub-word stores of one bundle to W each merge into the old word, so one is lost.
      - serious
      - W is locked from the merge's read until its write-back, and every other access to it waits. Sub-word stores of one bundle to one word merge one after the other in slot order.
-     - not yet written (planned: ``mem_subword``)
+     - ``r2_merge_ext``, passing at the four builds
    * - R2-2
      - A consumer's register has a predicated producer one bundle back and an unpredicated one two bundles back. ID cannot know which one delivers, so a faulty path from the older one goes unchecked when the predicate turns out false.
      - serious
      - ID marks every in-flight producer back to the first unpredicated one as a candidate, EX1 takes the youngest whose predicate is true, and the router requires every candidate's path to be healthy or waits.
-     - not yet written (planned: ``router_predicated_producers``)
+     - ``r2_pred_forward``, passing at the four builds, for the candidate choice in EX1. The router's check of every candidate's path is not yet written, router not built (planned: ``router_predicated_producers``)
    * - R2-3
      - A core whose self-test never completes reaches the global phase with an empty or partial fault map, and foreign repair rebinds its program for faults it never found.
      - serious
      - A per-core diagnosis-complete flag is set once the fault map is written. A core without it at the barrier, also after a timeout, is set self-repair failed, held halted and its task rebound.
-     - not yet written (planned: ``boot_diagnosis_incomplete``)
+     - not yet written, self-test and global phase not built (planned: ``boot_diagnosis_incomplete``)
    * - R2-4
      - With MAC on units 1 to 4, a FIR loop that issues four accumulates per bundle has no twin for a faulty MAC, so every bundle splits.
      - serious
      - A fifth MAC on unit 0 in the default mix. Four accumulators allow at most four accumulates per bundle, so a twin is always free of accumulates. It can take the faulted operation when its slot holds no memory or control operation.
-     - not yet written (planned: ``kernel_fir_mac_fault``)
+     - ``r2_default_mix``, passing at the four builds, for the default mix and a bundle of four accumulates. The faulty-MAC case is not yet written, router and engine not built (planned: ``kernel_fir_mac_fault``)
    * - R2-5
      - After reset the data TCM holds random bits, so a byte store merges into a word that decodes as uncorrectable and is dropped, or is corrected into garbage.
      - serious
      - After reset release every word is written with zero and valid check bits, 4,096 cycles with the four banks in parallel, and accesses wait until then.
-     - not yet written (planned: ``mem_init``)
+     - ``r2_uninit_store``, passing at the four builds
    * - R2-6
      - When the class check comes before the guard, a core that lacks a class for its own task never runs its guard and cannot be master. If no core passes, for example in a one-core cluster whose guard declines, the barrier waits for a master forever.
      - serious
      - The guard runs before the class check, and any core whose guard passed can be master, preferring self-repair done and then the lowest index. With no candidate the tasks are marked unassigned, boot ends and STATUS.ERROR reports it.
-     - not yet written (planned: ``boot_no_candidate``)
+     - not yet written, guard and election not built (planned: ``boot_no_candidate``)

@@ -22,7 +22,7 @@ Effect of a fault
    * - shifter
      - every SHIFT-class result of the unit
    * - MAC
-     - MUL results and the products of MAC, MSU and MACZ (EX1), every accumulator value the unit writes (EX2), and ACCRD read-outs
+     - MUL results and the products of MAC, MSU and MACZ (EX1), every accumulator value the unit writes (EX2), ACCWR included, and ACCRD read-outs, whose rounding add uses the same accumulate adder
    * - read-port mux of operand A or B
      - every value that enters the operand input, from the register file, from any forwarding path or from a split bundle's captured operands
    * - forwarding path
@@ -51,7 +51,7 @@ Each core's fault map is held in its router and read through the core's repair b
      - FMAP_PATH_c
      - paths into consumer unit *c*: bit ``16*k + 2*p + q`` for operand *k* (0 A, 1 B), producer unit *p* and path *q* (0 result, 1 write-back)
 
-At the default build the map holds 18 operator bits, 12 mux bits and 144 path bits. The map is written by self-test diagnosis or by the host (the rights are listed in :doc:`interface`), and it changes only while the core is halted.
+At the default build the map holds 18 operator bits, 12 mux bits and 144 path bits. The map is written by self-test diagnosis or by the host (the rights are listed in :doc:`interface`), and it changes only while the core is halted. The current RTL has neither the fault map nor the router that holds it.
 
 Fault-plant nets
 ----------------
@@ -83,12 +83,12 @@ The testbench's fault plant forces stuck values onto the nets below, inside ``du
      - ``g_unit[c].g_operand[k].g_producer[p].writeback_path``
      - 32
 
-A compare result appears on ``alu_result`` as 0 or 1, so a stuck bit 0 of that net affects compares. Immediates are selected after ``operand_b_mux``.
+A compare's flag is bit 0 of ``alu_result``, so an ALU fault that reaches bit 0 also reaches compares. Immediates are selected after ``operand_b_mux``. On a unit without a shifter or a multiply-accumulate operator in its mix, ``shift_result``, ``mac_product`` and ``mac_accumulate`` are still present and driven to zero.
 
 Further testbench nets
 ----------------------
 
-The checkers read these nets, and a few tests force them, besides the observation points of :doc:`verification`.
+The checkers read these nets, and a few tests force them, besides the observation points of :doc:`verification`. The current RTL has neither the engine nor the self-test unit, and its units do not yet drive ``alu_valid``, ``shift_valid`` and ``mac_valid``.
 
 .. list-table::
    :header-rows: 1

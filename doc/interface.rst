@@ -54,7 +54,7 @@ Ports
      - 32
      - sampled with ``boot_auto``: reset value of BOOT_TABLE
 
-Every input except ``irq_in`` and the JTAG pins is sampled on the rising edge of ``clk``. Every output except ``jtag_tdo`` comes from a register. Both AXI ports follow the AXI valid and ready rules: a valid signal never waits for its ready, and a payload holds while valid is high and ready low. The ready and response-ready outputs may be low for any number of cycles.
+Every input except ``irq_in`` and the JTAG pins is sampled on the rising edge of ``clk``. Every output except ``jtag_tdo`` comes from a register. Both AXI ports follow the AXI valid and ready rules: a valid signal never waits for its ready, and a payload holds while valid is high and ready low. The ready and response-ready outputs may be low for any number of cycles. In the current RTL ``irq_in`` is synchronised but reaches no interrupt controller.
 
 Cluster address map
 -------------------
@@ -87,6 +87,8 @@ Data TCM words are 32 bits. A write through the crossbar into a data TCM must ha
 
 A program TCM bundle is written when its last 16-byte half arrives (the half that holds slot ``NUM_UNITS-1``). The halves must be written in ascending order with all strobes set, the low half first, and the high half is accepted only when the previous write to this program TCM was the low half of the same bundle from the same initiator. A write that breaks these rules answers SLVERR and writes nothing. At four units or fewer the low half holds every slot, so a low-half write writes the bundle and a high-half write is accepted and ignored. A program TCM write clears the bundle's fallback mark. Program TCM reads return the stored slots and zero above the last slot. A mark word is written with all four strobes set, and any other strobe pattern answers SLVERR.
 
+The current RTL has no rebinding engine to set the fallback marks. Their windows are not decoded and answer DECERR, and ``rst_n`` clears the marks.
+
 Host interface
 --------------
 
@@ -101,12 +103,12 @@ The manager carries the requests of every crossbar initiator that address extern
 
 Bursts are INCR with AxSIZE 4 (16 bytes) and at most 16 beats, and never cross a 4 KB boundary. Narrow accesses of a core or of the host window use one beat with WSTRB covering the accessed bytes, and AxADDR is the address of the first accessed byte. AxLOCK, AxCACHE and AxPROT are driven as zero. The write data of a burst is never driven before its address, and the bursts' data follow the order of their addresses without interleaving.
 
-Writes of one initiator reach the bus in the initiator's order, and writes of different initiators may interleave at burst boundaries in any order. Up to four reads and four writes can be outstanding. Read data of different IDs may return in any order and interleaved, and responses are routed back by ID. SLVERR and DECERR are passed back to the initiator: a transfer chain stops with status and an event, and a core load returns zero with a bus-error event. While ``rst_n`` is asserted the manager drives no valid and accepts no response.
+The manager takes the requests of all initiators from one queue in arrival order. Writes of one initiator therefore reach the bus in the initiator's order, and writes of different initiators may interleave at burst boundaries. Up to four reads and four writes can be outstanding. A request that finds the limit of its direction reached waits, and the requests behind it wait too. Read data of different IDs may return in any order and interleaved, and responses are routed back by ID. SLVERR and DECERR are passed back to the initiator: a transfer chain stops with status and an event, and a core load returns zero with a bus-error event. While ``rst_n`` is asserted the manager drives no valid and accepts no response.
 
 Register block
 --------------
 
-Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``0x0`` on the host port). Access types: RO read-only, RW read-write, W1S write one to set, W1C write one to clear, WO write-only (reads return zero). Writes to RO registers are ignored and answer OKAY. Reads of unused offsets inside the block return zero. Counters are 32 bits, count from reset and wrap. When the hardware sets a W1C bit in the cycle the host clears it, the bit stays set. Some writes are refused as listed under access rights below.
+Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``0x0`` on the host port). Access types: RO read-only, RW read-write, W1S write one to set, W1C write one to clear, WO write-only (reads return zero). Writes to RO registers are ignored and answer OKAY. Reads of unused offsets inside the block return zero. Counters are 32 bits, count from reset and wrap, and are not cleared by a core's START. When the hardware sets a W1C bit in the cycle the host clears it, the bit stays set. Some writes are refused as listed under access rights below.
 
 .. list-table::
    :header-rows: 1
@@ -140,7 +142,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] boot done, [1] boot error, [2] all tasks ended, [3] core exception, [4] ECC uncorrectable, [5] bus error, [6] firewall refusal
+     - [0] boot done, [1] boot error, [2] all tasks ended, [3] core exception (illegal bundle or unrepairable fault), [4] ECC uncorrectable, [5] bus error (a core's remote access or a transfer controller), [6] firewall refusal
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -242,6 +244,8 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      -
      - below
 
+In the current RTL REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, FW_ADDR, FW_INFO, IRQ_ROUTE, IRQ_PENDING and the REPAIR_k blocks read as zero and ignore writes, IRQ_STATUS bit 6 stays clear, and COORD never shows a master or an election.
+
 Per-core registers, at ``0x400 + 64*k``:
 
 .. list-table::
@@ -256,7 +260,7 @@ Per-core registers, at ``0x400 + 64*k``:
      - CTRL
      - W1S
      - 0
-     - [0] START: release the core at ENTRY, [1] HALT: stop it at the next bundle boundary
+     - [0] START: release the core at ENTRY, [1] HALT: stop it at the next bundle boundary that is not in a delay slot
    * - 0x04
      - STATE
      - RO
@@ -296,7 +300,7 @@ Per-core registers, at ``0x400 + 64*k``:
      - INTERLOCK
      - RO
      - 0
-     - cycles a bundle waited in decode for an interlock, router waits excluded
+     - cycles a bundle waited in decode for an interlock or an external program TCM access, router waits excluded
    * - 0x24
      - HOLD_BANK
      - RO
@@ -333,7 +337,9 @@ Per-core registers, at ``0x400 + 64*k``:
      - 0
      - [0] uncorrectable seen, [1] bus error seen
 
-State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. START on a running core is ignored. START and HALT take effect at an eligible bundle boundary (:doc:`isa`, interrupts).
+State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. The current RTL has no self-test, guard or router, so states 1 to 4 and 10 do not occur.
+
+START is accepted only while the core is halted (STATE bit 5) and is ignored otherwise. It starts the core at ENTRY and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not in a delay slot (:doc:`pipeline`). The bundles already issued complete, and the core then reports halted.
 
 Transfer controller registers, at ``0x800 + 32*k``:
 
@@ -366,7 +372,7 @@ Transfer controller registers, at ``0x800 + 32*k``:
      - 0
      - address of the failing access
 
-Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`.
+Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`. These registers belong to the router, the engine, the self-test unit and the guard, none of which is in the current RTL, so the whole block reads as zero.
 
 .. list-table::
    :header-rows: 1
@@ -481,10 +487,16 @@ The region firewall checks every crossbar request before arbitration, and the sa
 
 A core's load-store port writes nothing in the register block. Core *k*'s repair port works with the rights of whatever started it. A transfer or rebinding started by the host through XFER_k or REPAIR_CTRL has the host's rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
 
+The current RTL has no firewall and no repair privilege. Every decoded write is taken, and a write to a boot register during boot changes the register. The coordinator ignores CORE_k CTRL.START and HALT while boot runs.
+
 Transfer descriptors
 --------------------
 
-A descriptor is four 32-bit words at a 16-byte aligned cluster address: word 0 source address, word 1 destination address, word 2 length in bytes, word 3 next descriptor address (zero ends the chain). Source, destination and length are multiples of 16, and a descriptor that breaks this stops the chain with response code SLVERR and the descriptor's address in ERR_ADDR. A length of zero moves nothing. A program TCM destination takes 32 bytes per bundle, so a program image in memory is stored with 32 bytes per bundle too. The controller reads and writes in bursts of at most 16 beats that never cross a 4 KB boundary, and writes the destination in ascending address order. An error response, a firewall refusal or uncorrectable data stops the chain: STATUS gets ERROR with the response code, ERR_ADDR the failing address, and the coordinator sees the failure.
+A descriptor is four 32-bit words at a 16-byte aligned cluster address: word 0 source address, word 1 destination address, word 2 length in bytes, word 3 next descriptor address (zero ends the chain). Source, destination and length are multiples of 16, and a descriptor that breaks this stops the chain with response code SLVERR and the descriptor's address in ERR_ADDR. A length of zero moves nothing. A program TCM destination takes 32 bytes per bundle, so a program image in memory is stored with 32 bytes per bundle too. The controller reads and writes in bursts of at most 16 beats that never cross a 4 KB boundary, and writes the destination in ascending address order. It reads the next descriptor only after every beat of the previous move has been written and answered.
+
+An error response, a firewall refusal or uncorrectable data stops the chain: STATUS gets ERROR with the response code, ERR_ADDR the failing address, and the coordinator sees the failure. For a read the failing address is that of the failing beat, and for a write burst that of the burst's first beat. Every transfer error also sets IRQ_STATUS bit 5.
+
+The coordinator's transfers reach the controller directly as source, destination and length, without a descriptor in memory. A direct request whose source, destination or length is not a multiple of 16 moves nothing and ends with ERROR, response code SLVERR and the source address (bits 3:0 cleared) in ERR_ADDR.
 
 Task table
 ----------
@@ -522,7 +534,11 @@ A task entry is eight 32-bit words:
      - FLAGS
      - reserved, zero
 
-In memory the table starts with a header word holding the number of tasks, followed by three reserved words, and task *t*'s entry starts at byte ``16 + 32*t``. A task whose entry breaks the limits above is marked unassigned. A header with more tasks than NUM_CORES, REMAP entries of the tasks that name one core twice or a core that does not exist, or an error response while the table is read end boot at once with STATUS.ERROR.
+In memory the table starts with a header word holding the number of tasks, followed by three reserved words, and task *t*'s entry starts at byte ``16 + 32*t``.
+
+A task whose entry breaks the limits above (a data image that would cross 0xFF00, for example) is marked unassigned. Its core loads nothing and stays halted in state idle, and boot continues to its normal end with STATUS.ERROR set beside STATUS.DONE.
+
+A header with more tasks than NUM_CORES, REMAP entries of the tasks that name one core twice or a core that does not exist, or an error response while the header or an entry is read ends boot at once. STATUS.BUSY is cleared and STATUS.ERROR and IRQ_STATUS bit 1 are set, while STATUS.DONE and IRQ_STATUS bit 0 stay clear. No image is loaded and every core stays halted in state startup. Entry words that arrived before a read error remain in the task registers.
 
 Boot sequence
 -------------
@@ -531,7 +547,9 @@ Boot starts in the first cycle after reset release when ``boot_auto`` is high, o
 
 The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle.
 
-Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer makes its core self-repair failed, and its task is rebound to another core. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2.
+Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer makes its core self-repair failed, and its task is rebound to another core. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. The boot that ends at once on a bad task table is described under Task table above.
+
+The current RTL runs the local phase without self-test, guard and rebinding, checks a task's required classes against the operator mix alone, and has neither election nor global phase. A task whose core fails its class check or its load is marked unassigned at release instead of being rebound.
 
 Interrupts
 ----------
@@ -539,6 +557,8 @@ Interrupts
 The interrupt controller has 32 sources. Sources 0 to ``IRQ_LINES-1`` are the ``irq_in`` lines, and a rising edge after the synchroniser makes a line pending. Source ``16 + 2*k`` is core *k*'s bus-error event and source ``17 + 2*k`` its uncorrectable-error event. Other sources never become pending. The same events also set IRQ_STATUS bits 4 and 5 for the host.
 
 IRQ_ROUTE_s routes source *s* to task TASK, and so to the core that runs it through the remap table. Among the pending and enabled sources routed to a running core's task, the one with the highest PRIORITY is offered to the core, the lowest source number first on a tie. When the core takes it (:doc:`isa`), its pending bit is cleared and the core continues at ``VBASE + 4*(s+1)``. A source routed to a task whose core is not running stays pending.
+
+The interrupt controller is not in the current RTL. Only IRQ_STATUS and ``irq_host`` report events.
 
 Debug port
 ----------
@@ -566,12 +586,14 @@ The TAP follows IEEE 1149.1 with a 4-bit instruction register. After Test-Logic-
 
 The debug module is a crossbar initiator with the host's rights. While ``rst_n`` is asserted it answers every debug access busy.
 
+The current RTL has the TAP with IDCODE and BYPASS but no debug module. DEBUG selects a register that captures zero and has no effect, and the debug initiator of the crossbar stays idle.
+
 Resets
 ------
 
-``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: the AXI4-Lite ready signals are low, and the AXI4 manager drives no valid and accepts no response. The testbench resets its AXI partners with it, because the cluster neither completes nor expects a transfer begun before the reset. In the first cycle after release every port may accept a transfer. The data TCMs are then initialised (:doc:`memory`), and accesses to them wait until that is done. Program TCMs and their marks keep their contents. The TAP keeps its state.
+``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: the AXI4-Lite ready signals are low, and the AXI4 manager drives no valid and accepts no response. The testbench resets its AXI partners with it, because the cluster neither completes nor expects a transfer begun before the reset. The ready signals stay low in the first cycle after release and rise in the second, so a request presented in the first cycle is accepted one cycle later. The data TCMs are then initialised (:doc:`memory`), and accesses to them wait until that is done. Program TCMs and their marks keep their contents. The TAP keeps its state.
 
-``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug access in flight is aborted. The clock side then discards the responses still owed to the aborted access and answers busy until none remain.
+``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug access in flight is aborted. The clock side then discards the responses still owed to the aborted access and answers busy until none remain. Without the debug module, ``jtag_trst_n`` in the current RTL resets the TAP alone.
 
 Where requests meet
 -------------------

@@ -33,14 +33,14 @@ In every cycle each bank serves at most one access. The requests are served in t
 4. the two load-store ports, in bundle order,
 5. other external-port beats.
 
-When both load-store ports access one bank in the same cycle, the pipeline holds for one cycle and the two accesses are served in bundle order: loads first, then stores in original slot order. Accesses to different banks go in parallel. An external-port beat is served in a cycle in which none of the banks it touches is used by the core. A beat that has waited seven cycles takes its banks in the eighth, and the pipeline holds for that cycle if the core needed one of them, so a beat is always served within 8 cycles.
+When both load-store ports access one bank in the same cycle, the pipeline holds for one cycle and the two accesses are served in bundle order: loads first, then stores in original slot order. Accesses to different banks go in parallel. An external-port beat is served in a cycle in which none of the banks it touches is used by the core. A beat that has waited five cycles becomes due. From then on it takes its banks ahead of the load-store ports, and the pipeline holds in every cycle in which a port needs one of them. A merge write-back or a locked word can still delay a due beat, but the beat is served by its eighth cycle. A beat can therefore cost the core up to three hold cycles, counted in HOLD_EXT.
 
 Sub-word stores
 ---------------
 
-A halfword or byte store (STH, STB) goes through the merge buffer of its port. The buffer reads the word in EX2, corrects it and merges the new bytes in EX3, and writes the whole word back with fresh check bits in the next cycle, a bank cycle of its own. A core access to that bank in the write-back cycle holds the pipeline for one cycle.
+A halfword or byte store (STH, STB) goes through the merge buffer of its port. Each buffer holds one merge. The buffer reads the word in EX2, corrects it and merges the new bytes in EX3, and writes the whole word back with fresh check bits in the next cycle, a bank cycle of its own. A core access to that bank in the write-back cycle holds the pipeline for one cycle. A sub-word store whose port's buffer is still busy holds the pipeline until the buffer writes back.
 
-From the merge's read until its write-back the word is locked. Every other access to that word waits until the write-back: a load or store of either port (the pipeline holds), the other port's merge and the external port. So a later load of the word always returns the merged data, and a later store is never overwritten by an older merge. Two sub-word stores of one bundle to one word are merged one after the other in slot order, and both take effect. Where they overlap, the higher slot's bytes win.
+From the merge's read until its write-back the word is locked, which lasts at most two cycles. Every other access to that word waits until the write-back: a load or store of either port (the pipeline holds), the other port's merge and the external port. So a later load of the word always returns the merged data, and a later store is never overwritten by an older merge. Two sub-word stores of one bundle to one word are merged one after the other in slot order, and both take effect. Where they overlap, the higher slot's bytes win.
 
 If the merge's read finds an uncorrectable error, the merge writes nothing and raises the uncorrectable-error event described below. The word is left as it was and the store is lost.
 
@@ -109,7 +109,7 @@ On a read the syndrome is the XOR of the stored check bits and the check bits re
    * - any other value
      - uncorrectable. The raw data bits are used, the word's byte offset is written to ECC_ADDR, ECC_STATUS bit 0 is set and the core's uncorrectable-error event is raised
 
-A load or an external read with a corrected error does not write the word back. A merge writes back the corrected and merged word. ECC_COUNT, ECC_ADDR and ECC_STATUS are in the core's register block (:doc:`interface`), and they count and log all reads of the data TCM, from either load-store port, a merge or the external port.
+Every bank read counts on its own, so ECC_COUNT can rise by up to four in one cycle (an external read beat with four corrected words). When several words of one external read beat are uncorrectable, ECC_ADDR takes the offset of the word in the lowest-numbered bank. A load or an external read with a corrected error does not write the word back. A merge writes back the corrected and merged word. ECC_COUNT, ECC_ADDR and ECC_STATUS are in the core's register block (:doc:`interface`), and they count and log all reads of the data TCM, from either load-store port, a merge or the external port.
 
 External port
 -------------
@@ -131,7 +131,7 @@ The top 256 bytes of each data TCM (byte offsets 0xFF00 to 0xFFFF) hold the core
 Remote accesses
 ---------------
 
-A memory operation whose address is not below 0x0001_0000 goes through the core's remote port to the cluster address map, and the pipeline holds until the response has arrived. Remote accesses of one bundle are made one at a time in bundle order: loads first in slot order, then stores in slot order. Each is a single crossbar beat with strobes on the accessed bytes, and read data is taken from the byte lanes of the address. A remote load that receives an error response returns zero, and a remote store that receives one has written nothing. Both raise the core's bus-error event and set ECC_STATUS bit 1.
+A memory operation whose address is not below 0x0001_0000 goes through the core's remote port to the cluster address map. The pipeline holds until the response has arrived. The cycle in which the remote port takes the response is a hold cycle as well, and the bundle moves on in the next cycle. Remote accesses of one bundle are made one at a time in bundle order: loads first in slot order, then stores in slot order. Each is a single crossbar beat. Its address is aligned to the access size (bit 0 cleared for halfwords, bits 1:0 for words), its strobes are set on the accessed bytes for loads as well as stores, and read data is taken from the byte lanes of the address. A remote load that receives an error response (SLVERR or DECERR) returns zero, and a remote store that receives one has written nothing. Both pulse the core's bus-error event and set ECC_STATUS bit 1.
 
 Where requests meet
 -------------------

@@ -68,7 +68,7 @@ Every crossbar port has a request channel and a response channel, each a valid a
      - 1
      - last beat of a read burst, 1 on a write response
 
-A read request of length *L* returns *L+1* response beats at consecutive 16-byte addresses (INCR). A write burst is *L+1* request beats followed by exactly one response beat. A burst never crosses a 4 KB boundary. An initiator may have several requests outstanding, and responses return in request order per initiator. A target answers in request order. A narrow access (a core load or store) is one beat with strobes on the accessed bytes, and read data is returned in its 128-bit lane position. The crossbar keeps a write burst's beats together at its target. A request answered with an error still completes: a read returns *L+1* beats, all with the error code, and a write burst takes all its beats and answers once.
+A read request of length *L* returns *L+1* response beats at consecutive 16-byte addresses (INCR). A write burst is *L+1* request beats followed by exactly one response beat. A burst never crosses a 4 KB boundary. An initiator may have several requests outstanding, and responses return in request order per initiator. A target answers in request order, except the AXI4 manager, whose responses the crossbar routes by AXI ID. A narrow access (a core load or store) is one beat with strobes on the accessed bytes, and read data is returned in its 128-bit lane position. The crossbar keeps a write burst's beats together at its target. A request answered with an error still completes: a read returns *L+1* beats, all with the error code, and a write burst takes all its beats and answers once. DECERR beats carry zero data.
 
 Crossbar ports
 --------------
@@ -94,6 +94,6 @@ Crossbar ports
      - debug module
      - register block
 
-The crossbar arbitrates each target round robin among the initiators. The firewall checks every request before arbitration and answers a refused one itself with DECERR. With each request to the AXI4 manager target the crossbar passes the sideband ``s_axi_req_id`` (5 bits), the initiator's AXI ID: core *k*'s load-store port *k*, core *k*'s repair port 8 + *k*, the host window 16, the debug module 17.
+The crossbar arbitrates each target round robin among the initiators. Every initiator and target port has a register slice on its request path and on its response path, so a request takes two cycles from initiator to target and a response two cycles back. The crossbar decodes the address and answers unmapped addresses itself with DECERR. A target decodes only the offset bits inside its own window. An initiator sends a request to a new target only after every response to its earlier requests has returned, which keeps its responses in order without a reorder buffer. For this rule AXI reads and AXI writes count as two separate targets, because the AXI4 manager may complete them in either order. The firewall checks every request before arbitration and answers a refused one itself with DECERR. The current RTL has no firewall, so every decoded request reaches its target. With each request to the AXI4 manager target the crossbar passes the sideband ``s_axi_req_id`` (5 bits), the initiator's AXI ID: core *k*'s load-store port *k*, core *k*'s repair port 8 + *k*, the host window 16, the debug module 17.
 
 The coordinator hands transfers of the local and global phases to a transfer controller directly as descriptor words, without placing descriptors in memory. The repair port's requests carry the rights of whatever started the transfer, as listed in :doc:`interface`.

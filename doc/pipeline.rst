@@ -15,9 +15,9 @@ A core has a seven-stage pipeline. Two fetch stages read the program TCM, decode
    * - ID
      - interlocks, control operations and branch resolution through the control read port, fault-aware routing (reroute, split, wait), issue
    * - RR
-     - register-file read through the executing unit's two read ports, predicate read
+     - register-file read through the executing unit's two read ports
    * - EX1
-     - operand select through the read-port mux and the forwarding network, ALU and shifter results into the result register, compare results into the predicate file, multiply, address generation into a register, store-data encoding
+     - predicate test, operand select through the read-port mux and the forwarding network, ALU and shifter results into the result register, compare results into the predicate file, multiply, address generation into a register, store-data encoding
    * - EX2
      - accumulate and accumulator write, ACCRD read-out, bank arbitration and RAM access, register-file write of ALU, SHIFT, MUL and ACCRD results and of CALL's link
    * - EX3
@@ -90,7 +90,7 @@ Writes to each register, predicate and accumulator happen in program order. The 
 Interlocks
 ----------
 
-All interlocks are decided in ID. A bundle that waits there holds IF1 to ID and sends a bubble into RR. The cycles are counted in the core's INTERLOCK register, except the router's forwarding waits, which are counted with the other fallback cycles (:doc:`repair`).
+All interlocks are decided in ID. A bundle that waits there holds IF1 to ID and sends a bubble into RR. The cycles are counted in the core's INTERLOCK register, except the router's forwarding waits, which are counted with the other fallback cycles (:doc:`repair`). An external access to the program TCM (:doc:`interface`) takes the RAM for one cycle, and IF1 to ID hold in that cycle as they do for an interlock. That cycle is counted in INTERLOCK too.
 
 .. list-table::
    :header-rows: 1
@@ -126,22 +126,24 @@ Events after ID hold the whole pipeline. During a hold all stages from IF1 to EX
      - until the merge has written back
      - HOLD_MERGE
    * - remote access (address not below 0x0001_0000)
-     - until the response has arrived
+     - until the response has arrived, the cycle that takes it included
      - HOLD_REMOTE
-   * - the data TCM external port reaches its guaranteed slot
-     - one cycle
+   * - a due beat of the data TCM external port takes a bank that a load-store port needs
+     - one cycle, up to three per beat
      - HOLD_EXT
 
-The memory side of these events is specified in :doc:`memory`.
+Each hold cycle is counted once, in the first of HOLD_REMOTE, HOLD_EXT, HOLD_MERGE and HOLD_BANK whose cause is present in that cycle. A local access that waits for the data TCM initialisation is counted in HOLD_BANK. The memory side of these events is specified in :doc:`memory`.
 
 Control operations
 ------------------
 
 Control operations are resolved in ID. JR and LOOPR read ``ra`` through a dedicated control read port of the register file, once every older write of ``ra`` is done. A branch takes effect by redirecting IF1 in the next cycle, so the two bundles already in IF2 and IF1 are its delay slots and no cycle is lost. Loop ends are detected in IF1 against the loop registers, so a loop-back costs no cycle either.
 
+IF1 applies the loop registers to the two bundles behind a loop set-up before the set-up issues. When a set-up replaces an active level within two bundles of that level's end, the bundle in IF2 no longer follows the loop rules and is fetched again, which costs two cycles.
+
 CALL's link write goes down unit 0 as a register write: it passes through unit 0's RR, EX1 and EX2 like an ALU result, written in EX2 without passing through any operator, and it reaches later bundles on unit 0's forwarding paths. For the router unit 0 counts as busy under CALL, JR and LOOPR, and as idle under BR, LOOP, RETI and HALT.
 
 Exceptions, interrupts and halts
 --------------------------------
 
-The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request or a debug step takes effect at a bundle boundary in ID under the same rules. A split bundle is never interrupted, halted or stepped between its issue cycles.
+The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request or a debug step takes effect at a bundle boundary in ID under the same rules. A halt request (CTRL.HALT in the core's register block) waits for a boundary that is not in a delay slot, that is, until neither of the last two issued bundles was a taken branch. A split bundle is never interrupted, halted or stepped between its issue cycles.

@@ -3,6 +3,8 @@ Repair
 
 Repair works at two levels, following the thesis on hierarchical software-based repair of VLIW multicore systems (chapters 4 and 5). Inside a core, the fault-aware router in ID keeps operations away from faulty elements from cycle to cycle, and the program rebinding engine rewrites a program image once so that the router has nothing left to do. Across the cluster, the repair coordinator runs self-test and local repair on all cores, elects a repair master, and lets it repair the cores that could not repair themselves or move their tasks to other cores.
 
+This chapter specifies the target. The current RTL contains the boot coordinator's local phase (without self-test, guard and rebinding) and its release, and each section below states what of it is built.
+
 Capability rule
 ---------------
 
@@ -17,12 +19,16 @@ Conditions 1 and 2 are the static capability, computed in IF2 from the operator 
 
 An operator class is healthy in a core when at least one unit has a healthy operator of that class and two healthy read-port muxes. The class MEM is healthy when at least one load-store unit has two healthy read-port muxes. An operation is unrepairable when no unit of its core has the static capability for it.
 
+In the current RTL every operation runs on the unit of its slot, and only condition 4 is applied, as the interlock of the multi-cycle operation rule.
+
 Fault-aware router
 ------------------
 
 The router sits in ID. It sees the decoded bundle, the static capability from IF2, the fault map and the tags, units and predicates of the results in flight. It runs after the interlocks of :doc:`pipeline` have passed, and it has two modes, selected per core by ROUTER.DELAY_ONLY in the core's repair block. Reroute-and-split is the complex hardware solution of the paper "A Delay Estimation of Rescheduling Schemes for Static Scheduled Processor Architectures" (section 3.1) and the reset mode. Delay-only is the paper's simple hardware solution.
 
 A unit is idle in a bundle when its slot holds a NOP, and unit 0 is also idle when slot 0 holds BR, LOOP, RETI or HALT.
+
+The router is not in the current RTL. Decode issues every bundle in one cycle, and the fallback mark is fetched with the bundle but not used.
 
 First issue cycle
 ~~~~~~~~~~~~~~~~~
@@ -70,10 +76,12 @@ Every output bundle is a permutation of its input, with every operation present 
 
 Before the guard, the engine runs a known-answer check: it rebinds a built-in bundle under a built-in fault map and compares the result with a built-in answer. The result is reported in DEFECT.KAT_PASS.
 
+The engine is not in the current RTL.
+
 Self-test and diagnosis
 -----------------------
 
-Each core has a self-test unit that runs while the core is halted. A pattern generator drives each unit's operators through the normal operand paths, and one MISR per unit compresses the whole output of each operator: the 32-bit result, the 40-bit accumulate result and the saturation flag. The self-test overwrites registers, predicates and accumulators. Self-test runs a fixed list of sessions in index order, and skips those that name a unit at or above NUM_UNITS.
+Each core has a self-test unit that runs while the core is halted. A pattern generator drives each unit's operators through the normal operand paths, and one MISR per unit compresses the whole output of each operator: the 32-bit result, the 40-bit accumulate result and the saturation flag. The self-test overwrites registers, predicates and accumulators. Self-test runs a fixed list of sessions in index order, and skips those that name a unit at or above NUM_UNITS. The self-test unit, with its pattern generator, MISRs and diagnosis, is not in the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +187,7 @@ Diagnosis writes the fault map, the DEFECT word of the core's repair block and t
 Defect record
 ~~~~~~~~~~~~~
 
-The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields have the formats of the repair block registers of the same names (:doc:`interface`). MARKER is written last, so a record with a valid marker is complete.
+The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields have the formats of the repair block registers of the same names (:doc:`interface`). MARKER is written last, so a record with a valid marker is complete. The current RTL writes no defect record, because neither diagnosis nor the guard is built, but boot keeps every data image below 0xFF00.
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +214,7 @@ Repair coordinator
 
 The coordinator sequences boot and repair, keeps each core's state (thesis, table 5.1) and defect-table row, elects the repair master and counts the spare cores. The state codes are listed with the core's STATE register in :doc:`interface`. A task table gives each task its program and data images in external memory, entry bundle and required operator classes.
 
-Boot begins with every core halted and its DEFECT flags clear. It runs in four phases.
+Boot begins with every core halted and its DEFECT flags clear. It runs in four phases. The current RTL runs the local phase in part, a barrier that waits for every core, and the release, as the sections below state.
 
 Local phase
 ~~~~~~~~~~~
@@ -223,6 +231,8 @@ Every core, with or without a task, runs these steps in parallel:
 
 The guard runs before the class check, so a core that lacks a class for its own task can still be the repair master.
 
+The current RTL runs steps 3, 4, 5 and 7. Step 4 takes the healthy classes from the operator mix alone, because there is no fault map, and a task whose entry breaks the limits of the task table is marked unassigned before step 4. Steps 1, 2 and 6 are not built.
+
 Barrier
 ~~~~~~~
 
@@ -230,12 +240,16 @@ The barrier ends when every core has reported, or BARRIER_LIMIT cycles after boo
 
 A task needs global work when its core is guard declined (foreign repair) or self-repair failed (task rebinding). When no task needs global work, boot goes straight to release.
 
+In the current RTL the barrier waits until every core has reported, without BARRIER_LIMIT, and boot then goes straight to release.
+
 Election
 ~~~~~~~~
 
 The candidates are the cores with DEFECT.GUARD_PASS set that reported before the barrier ended and have not lost the master role before. Cores in state self-repair done come first, and within each group the lowest index wins. COORD shows the master and counts elections. The master's repair port gets repair privilege for all program TCMs and their fallback marks.
 
 If there is no candidate, every task that needs global work is marked unassigned and boot ends with an error. A one-core cluster whose guard declined ends this way, with a report rather than a hang.
+
+The election is not in the current RTL.
 
 Global phase
 ~~~~~~~~~~~~
@@ -247,12 +261,16 @@ The master's transfer controller and engine do the work, and other cores stay ha
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 
+The global phase is not in the current RTL. A task whose core is self-repair failed is marked unassigned at release, and TASK_STATE never shows the rebound step.
+
 Release
 ~~~~~~~
 
 Each core with an assigned task has its ENTRY register loaded from its task's entry word, and all of them start at once, in state running. Cores without a task go to state idle, and failed cores stay halted. All repair privileges are withdrawn. BOOT_CYCLES holds the cycles from the start of boot, STATUS.DONE and IRQ_STATUS bit 0 are set, and if a task is unassigned so are STATUS.ERROR and IRQ_STATUS bit 1. Full boot repair of four cores with one fault each must finish within 200,000 cycles of reset release.
 
+The release is built as described, except that the current RTL starts each core at its task's entry bundle without writing it into the core's ENTRY register.
+
 Repair outside boot
 ~~~~~~~~~~~~~~~~~~~
 
-The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS.
+The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS. Neither is possible in the current RTL, which has no repair registers.

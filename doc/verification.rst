@@ -1,7 +1,7 @@
 Verification
 ============
 
-The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The router and the engine also have unit testbenches of their own, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
+The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The router and the engine will get theirs when they are built, and the router's properties will then be proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
 
 Reference model
 ---------------
@@ -9,6 +9,8 @@ Reference model
 The model executes each core bundle by bundle with the semantics of :doc:`isa`: registers, predicates, accumulators, loops, delay slots, exceptions and HALT. It holds the data TCMs, the program TCMs and external memory, decodes the cluster address map, applies the access rights of :doc:`interface`, and records the AXI writes of each initiator. Memory accesses of different initiators are atomic transactions in the order the testbench observes them at their targets. The model has no faults and no pipeline timing. Interrupts are taken at the bundle boundaries where the hardware takes them (observed through ``issue_pc``), and the model checks that each boundary is eligible.
 
 For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
+
+The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. A test that expects a task to move sets REMAP in the model itself. Access rights, interrupts, the self-test pattern generator and MISR, and the coordinator's repair decisions are not in the model yet. The SECDED encoder is in the testbench package.
 
 Invariants
 ----------
@@ -18,12 +20,16 @@ Invariants
 
    * - invariant
      - checked by
+     - status
    * - For any repairable fault set, architectural results and AXI writes equal the fault-free model's
      - the scoreboard below, with the fault plant active and the model fault-free
+     - the scoreboard runs in every top-level run, without faults, because the fault plant is not written yet
    * - No operation ever reaches an operator marked faulty
      - a bound checker that compares ``alu_valid``, ``shift_valid`` and ``mac_valid`` (:doc:`fault_model`) with the core's fault map in every cycle, and router assertions for muxes and forwarding paths
+     - not written yet, because the router, the fault map and the valid nets are not built
    * - Each engine output bundle is a permutation of its input, with every operation present once on a unit that can execute it
      - a checker that reads the image before and after each engine run: equal multisets of slots, every operation with the static capability on its new unit, marked bundles unchanged, no two stores exchanged
+     - not written yet, because the engine is not built
 
 Scoreboard
 ----------
@@ -68,7 +74,7 @@ The testbench instantiates ``pg_cluster`` as ``dut``, and core *k* is ``dut.g_co
      - value written
    * - ``issue_valid``
      - 1
-     - a bundle enters register read (its first issue cycle)
+     - high for one cycle per bundle, while the bundle is in RR after its first issue cycle. A hold does not lengthen the pulse, and the later issue cycles of a split bundle do not repeat it
    * - ``issue_pc``
      - 10
      - its bundle address
@@ -80,17 +86,18 @@ The data TCM backdoor of bank *b* of core *k* is ``dut.g_core[k].u_core.u_lsu.u_
 Testbench
 ---------
 
-* An AXI4 memory with configurable backpressure on every channel, read data reordering across IDs, and SLVERR or DECERR on chosen address ranges.
+* An AXI4 memory with configurable backpressure and latency on every channel, read data reordering and interleaving across IDs, and SLVERR or DECERR on chosen address ranges, also once only.
 * A host on AXI4-Lite.
-* A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang.
-* A fault plant that forces stuck bits onto the nets of :doc:`fault_model` from the testbench.
+* A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
+* A fault plant that forces stuck bits onto the nets of :doc:`fault_model` from the testbench. It is not written yet.
+* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers and the FIFOs (``dv/checkers``).
 
-Tests run with assertions on, on fixed seeds, directed and random, with backpressure, error responses and resets under traffic. One run starts from a random initial state and checks that every control output is known after reset.
+Tests run with assertions on, on fixed seeds, directed and random, with backpressure, error responses and resets under traffic. Two runs (``smoke`` and ``random3``) start from a random initial state and check that every control output is known after reset.
 
 Configurations
 --------------
 
-CI runs the top-level suite at four points of the tested range.
+CI runs the top-level suite at four builds across the tested range.
 
 .. list-table::
    :header-rows: 1
@@ -115,7 +122,7 @@ CI runs the top-level suite at four points of the tested range.
      - 8
      - 64
      - default mix
-   * - heterogeneous
+   * - hetero
      - 3
      - 4
      - 32
@@ -124,7 +131,9 @@ CI runs the top-level suite at four points of the tested range.
 Tests
 -----
 
-Every test below is planned. The finding column names the design-review row (:doc:`design_review`) that the test covers.
+A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores). ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
+
+The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 
 .. list-table::
    :header-rows: 1
@@ -133,211 +142,233 @@ Every test below is planned. The finding column names the design-review row (:do
      - feature and check
      - finding
      - status
+   * - ``smoke``, ``boot_cycles`` (``boot_basic``)
+     - boot end to end with one task per core, and BOOT_CYCLES against the testbench's count from reset release to the last core's first issue
+     -
+     - passes at the four builds
    * - ``isa_alu``, ``isa_shift``
-     - every ALU and SHIFT operation, directed corners and random operands, against the model
+     - every ALU and SHIFT operation, directed corners and random operands, compares into every predicate, both predicate senses, against the model
      -
-     - planned
+     - passes at the four builds
+   * - ``unit-exec-1``, ``unit-exec-2``
+     - ALU, shifter and multiply-accumulate of one unit against an independent reference, every legal function on corner operands, every shift amount and saturation width, accumulator wrap, random operations
+     -
+     - passes
    * - ``isa_mac``
-     - MUL, MAC chains, MSU, MACZ, ACCRD round and saturate, ACCWR. A FIR loop runs with zero INTERLOCK cycles
+     - MUL with every half and sign selection, MAC and MSU chains, MACZ, ACCRD round and saturate, ACCWR, accumulator wrap past 2^40, predicated MAC
+     -
+     - passes at the four builds
+   * - ``dr18_mac_chain``
+     - twenty accumulates into one accumulator on consecutive bundles, each on the next MAC unit. INTERLOCK rises only by the one planned wait
      - DR-18
-     - planned
+     - passes at the four builds
    * - ``isa_mem``
-     - loads and stores of every size and alignment, bundle order of loads and stores
+     - loads and stores of every size and alignment, sub-word stores to one word in one bundle, overlapping stores, bundle order of loads and stores, external memory, predicated stores
      -
-     - planned
-   * - ``isa_control``
-     - delay slots, nested loops, loop end in a delay slot, branch in a delay slot, CALL and JR, HALT
+     - passes at the four builds
+   * - ``isa_ctrl`` (``isa_control``)
+     - taken and predicated branches with their delay slots, a branch in a delay slot, CALL and return through JR, JR and LOOPR right after the write of their register, nested loops, a loop end in a delay slot, a loop count of zero, HALT in a delay slot
      -
-     - planned
+     - passes at the four builds
    * - ``isa_illegal``
-     - each illegal-bundle case gives a precise exception
+     - each illegal-bundle case gives a precise exception, also in a delay slot
      -
-     - planned
-   * - ``pipe_load_use``
-     - load-use distances 1 to 4 and the multi-cycle operation rule
+     - passes at the four builds
+   * - ``fwd`` (``pipe_load_use``, ``pipe_same_cycle_write``)
+     - every producer class at distances 1 to 4 into every consumer unit, forwarded addresses, the multi-cycle operation rule, and an older load and a younger non-load writing one register in one cycle
+     -
+     - passes at the four builds
+   * - ``dr1_write_port``
+     - a register write on a load-store unit right after its load waits one cycle, back-to-back loads do not wait, and INTERLOCK equals the waits of the instruction set
      - DR-1
-     - planned
-   * - ``pipe_predicate_branch``
-     - compare-to-branch distances 1 to 4, JR and LOOPR after register writes
+     - passes at the four builds
+   * - ``cmp_branch`` (``pipe_predicate_branch``)
+     - compare-to-branch distances 1 to 4, taken and not taken, a predicate written twice in a row, predicated operations of every class right behind the compare
      - DR-14
-     - planned
-   * - ``pipe_same_cycle_write``
-     - an older load and a younger non-load write one register in one cycle
+     - passes at the four builds
+   * - ``r2_pred_forward``
+     - a predicated producer between an older producer and its readers on every unit, with the deciding compare early and right before the producer
+     - R2-2
+     - passes at the four builds
+   * - ``random1`` to ``random3`` (``pipe_random``)
+     - random legal programs with branches and loops on every core, with external-memory loads and stores under AXI backpressure and latency, and a boot method drawn from the seed. External-port traffic into the data TCMs is not generated yet
      -
-     - planned
-   * - ``pipe_random``
-     - random legal bundle streams under external-port traffic and remote accesses
-     -
-     - planned
-   * - ``mem_bank_conflict``
-     - conflicts between the two ports with dependent consumers in the next bundles
+     - passes at the four builds
+   * - ``bank``, ``unit-lsu-1`` to ``unit-lsu-3`` (``mem_bank_conflict``)
+     - both load-store ports on one bank in every combination, with dependent consumers in the next bundles. The unit runs add random bundles under external-port and remote traffic and check that every hold cycle is counted once
      - DR-3
-     - planned
-   * - ``mem_subword``
-     - sub-word stores to one word, to one bank, followed by loads. Later store and external write during a merge. Two sub-word stores of one bundle to one word
+     - passes at the four builds, unit runs pass
+   * - ``r2_merge_ext`` (``mem_subword``)
+     - a merge racing an external write from another core and from the host over a sweep of delays, two sub-word stores of one bundle to one word, a sub-word store followed by a word store from either port, a load right behind a byte store
      - DR-13, R2-1
-     - planned
-   * - ``mem_ecc``
-     - single and double errors injected by backdoor under loads, merges and external reads
+     - passes at the four builds
+   * - ``ecc``, ``unit-secded-1`` (``mem_ecc``)
+     - single and double errors injected by backdoor under loads, merges and external reads, a byte store over a double-bit error, every single and double error pattern of the code
      - DR-17
-     - planned
-   * - ``mem_init``
-     - accesses right after reset wait for the initialisation, and a sub-word store merges into an untouched word
+     - passes at the four builds, unit run passes
+   * - ``r2_uninit_store`` (``mem_init``)
+     - random RAM contents before reset release, window accesses right after release wait for the initialisation, sub-word stores into untouched words, ECC_COUNT zero afterwards
      - R2-5
-     - planned
-   * - ``mem_remote``
-     - remote loads and stores, error responses, sub-word store to a data TCM through the crossbar
+     - passes at the four builds
+   * - ``multicore``, ``unit-lsu-1`` to ``unit-lsu-3`` (``mem_remote``)
+     - remote loads and stores through the core and task windows of the other cores. Error responses to remote accesses and sub-word stores refused by a data TCM are checked in the unit runs
      -
-     - planned
-   * - ``mem_external_slot``
-     - external beats are served within 8 cycles under continuous core traffic
+     - passes at the four builds, unit runs pass
+   * - ``unit-lsu-1`` to ``unit-lsu-3`` (``mem_external_slot``)
+     - a bound assertion that every external beat is served by its eighth cycle, and HOLD_EXT above zero under core traffic
      -
-     - planned
+     - passes
    * - ``router_reroute``
      - every single operator fault with an idle twin costs no cycle
      -
-     - planned
+     - not written yet, because the router and the fault plant are not built
    * - ``router_two_faults``
      - a bundle that needs one reroute and one delay
      - DR-2
-     - planned
+     - not written yet, router not built
    * - ``router_split_memory_order``
      - {store, load} and two stores to one word with a faulty operand-A mux, in both modes
      - DR-5
-     - planned
+     - not written yet, router not built
    * - ``router_multi_cycle_split``
      - three MACs with the MACs of units 1 and 2 faulty, and at 8 units three of four MACs faulty
      - DR-7
-     - planned
+     - not written yet, router not built
    * - ``router_split_mac_in_flight``
      - a bundle split while a multiply-accumulate is still in flight
      -
-     - planned
+     - not written yet, router not built
    * - ``router_forwarding_fault``
      - a faulted forwarding path with a dependency in the next bundle
      -
-     - planned
+     - not written yet, router not built
    * - ``router_hold_paths``
      - the bank-conflict hold with a faulty write-back path
      - DR-4
-     - planned
+     - not written yet, router not built
    * - ``router_predicated_producers``
      - predicated producers of one register with a faulty path to one candidate
      - R2-2
-     - planned
+     - not written yet, router not built
    * - ``router_unit0_control``
      - reroute onto unit 0 under BR, and none under CALL, JR and LOOPR
      - DR-16
-     - planned
+     - not written yet, router not built
    * - ``router_empty_map``
      - with an empty map REROUTES and FALLBACK_CYCLES stay zero, and a hand-scheduled kernel takes the model's count of executed bundles in CYCLES plus the constant pipeline fill
      -
-     - planned
+     - not written yet, router not built
    * - ``router_unrepairable``
      - a host-written map leaves a class with no healthy unit, and the core halts with CAUSE 3
      -
-     - planned
+     - not written yet, router not built
    * - ``engine_rotation``
      - a rotation path with no NOP slot
      -
-     - planned
+     - not written yet, engine not built
    * - ``engine_store_pair``
      - two stores to one word with a faulty result path to one of them
      - DR-6
-     - planned
+     - not written yet, engine not built
    * - ``engine_random``
      - random images and fault maps, permutation invariant, marked bundles unchanged
      -
-     - planned
+     - not written yet, engine not built
    * - ``engine_time``
      - a 1024-bundle image under 16,000 cycles at 6 units, and the 8-unit run
      - DR-21
-     - planned
+     - not written yet, engine not built
    * - ``selftest_diagnosis``
      - each single stuck fault on a fault-plant net sets exactly its map bit, or its unit's dependent bits as listed in :doc:`repair`
      -
-     - planned
-   * - ``boot_basic``
-     - four-core boot end to end with no fault
-     -
-     - planned
+     - not written yet, self-test not built
    * - ``boot_one_fault_each``
      - four cores with one fault each, within 200,000 cycles, defect record intact after the image load
+     -
+     - not written yet, self-test, router and engine not built
+   * - ``dr19_defect_record``
+     - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19
-     - planned
-   * - ``boot_single_multiplier``
-     - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped
-     - DR-8
-     - planned
-   * - ``boot_guard_declined``
-     - engine check forced to fail, foreign repair, host reads the defect table
-     - DR-10
-     - planned
-   * - ``boot_master_failure``
-     - elected master with its own operator fault. AXI error on the master's transfer and a stalled engine mid-global-phase, re-election and a correct result
-     - DR-9
-     - planned
-   * - ``boot_diagnosis_incomplete``
-     - one core's self-test held until the barrier ends, core held halted and its task rebound
-     - R2-3
-     - planned
-   * - ``boot_no_candidate``
-     - every guard declined, and the one-core minimal build with a declined guard, boot ends with STATUS.ERROR
-     - R2-6
-     - planned
+     - known failure at the four builds, because the guard that writes MARKER is not built
+   * - ``r2_default_mix``
+     - UNIT_OPS as the host reads it follows the default-mix rule, and a bundle of four accumulates and two loads runs against the model
+     - R2-4
+     - passes at the four builds
    * - ``kernel_fir_mac_fault``
      - FIR kernel with each single MAC fault after engine repair
      - R2-4
-     - planned
-   * - ``xbar_firewall``
-     - address map, DECERR, every refusal rule of :doc:`interface`, logging
+     - not written yet, router, engine and fault plant not built
+   * - ``boot_single_multiplier``
+     - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped
+     - DR-8
+     - not written yet, self-test and global phase not built
+   * - ``boot_guard_declined``
+     - engine check forced to fail, foreign repair, host reads the defect table
+     - DR-10
+     - not written yet, guard, engine and global phase not built
+   * - ``boot_master_failure``
+     - elected master with its own operator fault. AXI error on the master's transfer and a stalled engine mid-global-phase, re-election and a correct result
+     - DR-9
+     - not written yet, election and global phase not built
+   * - ``boot_diagnosis_incomplete``
+     - one core's self-test held until the barrier ends, core held halted and its task rebound
+     - R2-3
+     - not written yet, self-test and global phase not built
+   * - ``boot_no_candidate``
+     - every guard declined, and the one-core minimal build with a declined guard, boot ends with STATUS.ERROR
+     - R2-6
+     - not written yet, guard and election not built
+   * - ``axi_err``
+     - error responses on a program load, a data load and the task table read, and an error that answers once, with the transfer STATUS and ERR_ADDR, TASK_STATE and the boot status
      -
-     - planned
+     - known failure at default, maximal and hetero, because a task whose load failed once is not rebound to the spare core (no global phase). Passes at minimal, which has no spare core
+   * - ``unit-xbar-1``, ``unit-xbar-2``, ``unit-xbar8-1`` (``xbar_firewall``, ``axi_manager``)
+     - address map and DECERR, task windows with a remap write in mid-burst, response order per initiator, streaming rates, and the AXI4 manager against a subordinate that reorders and interleaves read data across IDs and answers with errors
+     -
+     - passes
+   * - ``xbar_firewall``
+     - every refusal rule of :doc:`interface`, FW_ADDR and FW_INFO
+     -
+     - not written yet, firewall not built
+   * - ``host`` (``host_port``, part of ``xfer_chains``)
+     - reset values and access types of the register block, unused offsets, boot through the task registers, refusal of boot-register writes during boot, KEY rights, events and ``irq_host``, the window into every kind of target, and a descriptor chain from external memory into a data TCM and back
+     -
+     - known failure at the four builds, because the registers of unbuilt units read zero and no write is refused (``dv/known_failures.txt``)
    * - ``xfer_chains``
      - descriptor chains between all target kinds, bursts, errors and ERR_ADDR
      -
-     - planned
-   * - ``axi_manager``
-     - backpressure, error responses, outstanding limits, write order per ID
-     -
-     - planned
-   * - ``host_port``
-     - register access types, strobes, window, read and write in one cycle
-     -
-     - planned
+     - not written as a test of its own. A chain runs in ``host`` and transfer errors in ``axi_err``, both known failures for other reasons
    * - ``irq_precise``
      - interrupts around split bundles and delay slots, routing and priority
      -
-     - planned
-   * - ``jtag_tap``
-     - IDCODE after Test-Logic-Reset, BYPASS, unknown codes
+     - not written yet, interrupt controller not built
+   * - ``jtag`` (``jtag_tap``)
+     - IDCODE after ``jtag_trst_n`` and after five TMS cycles, Capture-IR, BYPASS, an unknown code, TDO low outside the shift states, TAP state kept across ``rst_n``
      -
-     - planned
+     - passes at the four builds
    * - ``jtag_openocd``
      - OpenOCD over remote_bitbang reads IDCODE
      -
-     - planned
+     - not written yet, the socket is not written
    * - ``jtag_reset_debug_access``
      - TAP reset during a backpressured debug memory read, then a register read
      - DR-15
-     - planned
+     - not written yet, debug module not built
    * - ``debug_halt_step``
      - halt, step, breakpoints and register access
      -
-     - planned
-   * - ``reset_clk_domain``
-     - ``rst_n`` under AXI and host traffic, and an access in the first cycle after release
+     - not written yet, debug module not built
+   * - ``reset`` (``reset_clk_domain``, ``reset_tap_domain``)
+     - ``rst_n`` while the programs load and while they store to external memory, each followed by an access in the first cycle after release, and ``jtag_trst_n`` in mid-shift while the cores run, followed at once by a full IDCODE shift
      -
-     - planned
-   * - ``reset_tap_domain``
-     - ``jtag_trst_n`` alone during a debug access, and a TAP access in the first cycle after release
-     -
-     - planned
+     - passes at the four builds. A TAP reset during a debug access is not tested, because the debug module is not built
 
-Runs outside the test list cover the other findings: synthesis timing of the core (DR-1, DR-2, DR-3), the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20), stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22).
+Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. The kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20), the stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
 
 Cover points
 ------------
+
+The cover points below make up the test plan's coverage. The bound checkers already hold some of them as cover properties, and the others wait for their units. No coverage run exists yet.
 
 * every operation, predicate sense, and predicate true and false
 * every forwarding source (result path, write-back path, register file) for every producer class
@@ -357,13 +388,18 @@ Cover points
 Formal properties
 -----------------
 
-The router is proved at two, three and four units with SymbiYosys, and each property is also written as concurrent SVA and run in the simulator. A bounded proof states its depth.
+The router is proved at two, three and four units with SymbiYosys, and each property is also written as concurrent SVA and run in the simulator. A bounded proof states its depth. None of these proofs exists yet, because the router is not built.
 
 * No operation issues to an operator, read-port mux or forwarding path marked faulty.
 * Every operation of a bundle issues exactly once.
 * Loads of a bundle issue no later than its stores, stores in original slot order, and two stores are never exchanged.
 * With an empty fault map every bundle issues in one cycle once its interlocks are met.
 * Without holds, a bundle whose operations all have the static capability somewhere leaves ID within ``2*NUM_UNITS + 1`` cycles after its interlocks are met.
+
+Mutants
+-------
+
+The mutant table is ``dv/mutants/mutants.tsv``. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets ``mutant-core``, ``mutant-lsu``, ``mutant-interconnect`` and ``mutant-cluster`` each run a group of the tests above. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table.
 
 Measured targets
 ----------------
@@ -375,17 +411,17 @@ Measured targets
      - measured by
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
-     - ``make test``
-     - not yet measured
+     - the kernel performance run
+     - not yet measured, the router and the engine are not built
    * - zero added cycles with an empty fault map
-     - ``make test``
-     - not yet measured
+     - ``router_empty_map`` in ``make test``
+     - not yet measured, the router is not built
    * - 98% of collapsed stuck-at faults in the unit operators localized to operator and unit
-     - ``make test``
-     - not yet measured
+     - the kyupy localization run
+     - not yet measured, the self-test unit is not built
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
-     - ``make test``
-     - not yet measured
+     - ``boot_one_fault_each`` in ``make test``
+     - not yet measured, self-test, router and engine are not built
    * - 90% line and branch coverage
      - ``make coverage``
-     - not yet measured
+     - not yet measured, the coverage target is not in the Makefile yet

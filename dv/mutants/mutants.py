@@ -6,21 +6,30 @@ them in control logic, applies one operator from a fixed list, and appends
 the rows to mutants.tsv. Existing rows are never rewritten.
 
 run: applies each selected row to a copy of the repository under the build
-folder and runs the row's test there. A row is killed when the test fails;
-a build error or a wall-clock time-out is not a kill.
+folder and runs the row's test there, several rows at once. The test stops at
+its first failing run. A row is killed when that run fails for any reason but
+a build error (SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock
+time-out; the cycle watchdog of the testbench is a kill. Rows listed in
+proofs.tsv are checked by a sequential equivalence proof instead of their test.
+The outcome goes into the note column, ahead of any "; waived ..." text.
 """
 
 import argparse
 import csv
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note"]
 
 # fixed operator list, tried in this order of preference after shuffling
@@ -163,40 +172,190 @@ def apply(row, workdir):
     return True
 
 
-def run(selected, timeout, run_all):
+def run_name(result, build):
+    """Make target of one run from its result file."""
+    parts = result.relative_to(build).with_suffix("").parts
+    if parts[0] == "unit":
+        return f"unit-{parts[-1]}"
+    return f"test-{parts[-1]}-{parts[-2]}"
+
+
+def descendants(pid):
+    """Every process below pid, found through /proc."""
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rpartition(")")[2].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    found, queue = [], [pid]
+    while queue:
+        for child in children.get(queue.pop(), []):
+            found.append(child)
+            queue.append(child)
+    return found
+
+
+def limited(command, folder, log_path, timeout):
+    """Exit code of a command run with a wall-clock limit, or None when the limit ended it."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # the simulator's time limit and the prover start their own process groups
+            for pid in [process.pid] + descendants(process.pid):
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            process.wait()
+            return None
+
+
+def proofs():
+    """Row id -> (top module, parameters, instances kept) for rows checked by a proof."""
+    table = {}
+    with open(Path(__file__).resolve().parent / "proofs.tsv") as handle:
+        for row in csv.reader(handle, delimiter="\t"):
+            if row and not row[0].startswith("#"):
+                row += ["", ""]
+                table[row[0]] = (row[1], row[2].split(), row[3].split())
+    return table
+
+
+def design_script(tree, top, parameters, kept, name):
+    files = " ".join(str(path) for path in sorted(tree.glob("rtl/*/*.v")))
+    chparams = " ".join(f"-chparam {pair.replace('=', ' ')}" for pair in parameters)
+    script = f"read_verilog -sv -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\n"
+    if kept:
+        # every other instance is cut out, and its ports become ports of the top
+        script += f"expose -evert {top}/c:* " + " ".join(f"{top}/c:{cell} %d" for cell in kept) + "\n"
+    return script + f"proc\nflatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
+
+
+def prove(workdir, top, parameters, kept, timeout):
+    """Sequential equivalence of the original and the mutated module, from reset.
+
+    Both copies are flattened into one miter whose inputs are shared. The wrapper holds rst_n low
+    in the first cycle, registers without a reset and undefined constants are zero in both copies,
+    and PDR searches for an inductive invariant under which the outputs never differ.
+    """
+    folder = workdir / "proof"
+    folder.mkdir()
+    script = (design_script(ROOT, top, parameters, kept, "gold") +
+              design_script(workdir, top, parameters, kept, "gate") +
+              "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+              "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
+              "setundef -undriven -zero\nsetundef -init -zero\nwrite_rtlil miter.il\nwrite_json miter.json\n")
+    (folder / "miter.ys").write_text(script)
+    if subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=folder, capture_output=True).returncode:
+        return "no verdict: the miter did not build"
+    ports = json.loads((folder / "miter.json").read_text())["modules"]["miter"]["ports"]
+    if "in_rst_n" not in ports:
+        return f"no verdict: {top} has no rst_n"
+    inputs = [(name, len(port["bits"])) for name, port in ports.items()
+              if port["direction"] == "input" and name not in ("in_clk", "in_rst_n")]
+    wrapper = ["module proof (", "    input wire clk,", "    input wire in_rst_n"]
+    # escaped names, because ports of cut instances carry dots and brackets
+    wrapper += [f"    , input wire [{width - 1}:0] \\{name} " for name, width in inputs]
+    wrapper += [");", "  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;", "  miter u_miter (",
+                "      .in_clk(clk),", "      .in_rst_n(in_rst_n && !first),"]
+    wrapper += [f"      .\\{name} (\\{name} )," for name, _ in inputs]
+    wrapper += ["      .trigger()", "  );", "endmodule", ""]
+    (folder / "proof.sv").write_text("\n".join(wrapper))
+    (folder / "proof.sby").write_text(
+        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
+        "read_verilog -formal proof.sv\nprep -top proof\n\n[files]\nmiter.il\nproof.sv\n")
+    if limited(["sby", "-f", "proof.sby"], folder, folder / "sby.log", timeout) is None:
+        return f"no verdict: proof time-out after {timeout} s"
+    status = folder / "proof" / "status"
+    verdict = status.read_text().split()[0] if status.exists() else "ERROR"
+    setting = f" with {' '.join(kept)}" if kept else ""
+    setting += f" ({', '.join(parameters)})" if parameters else ""
+    if verdict == "PASS":
+        return f"equivalent: proven from reset on {top}{setting}"
+    if verdict == "FAIL":
+        return f"not equivalent: the proof on {top}{setting} found a difference"
+    return f"no verdict: proof on {top}{setting} ended {verdict}"
+
+
+def attempt(row, timeout, pattern, proof):
+    """Outcome of one row, as written into its note."""
+    workdir = ROOT / "build" / "mutants" / row["id"]
+    if not apply(row, workdir):
+        return "line gone, not run"
+    if proof:
+        return prove(workdir, *proof, timeout)
+
+    # make stops at the first failing run; the per-run limit of make is kept above the row's own
+    # limit, so that a time-out is always seen here and never taken for a failing run
+    command = ["make", "-s", "BUILD=build", f"DV_TIMEOUT={timeout + 300}", row["test"]]
+    returncode = limited(command, workdir, workdir / "mutant.log", timeout)
+    if returncode is None:
+        return f"time-out after {timeout} s, not a kill"
+
+    build = workdir / "build"
+    failed = [path for path in sorted(build.rglob("*.result")) if path.read_text().strip() != "pass"]
+    if returncode == 0:
+        return "survived" if not failed else "no verdict: make passed with a failing run"
+    if not failed:
+        return "no verdict: make failed before any run"
+    if re.search(pattern, failed[0].with_suffix(".log").read_text(errors="replace"), re.M):
+        return f"build error in {run_name(failed[0], build)}, not a kill"
+    return f"killed by {run_name(failed[0], build)}"
+
+
+def waiver(note):
+    """A waiver written after the outcome, kept across runs."""
+    reason = note.partition("; ")[2]
+    return reason if reason.startswith("waived") else ""
+
+
+def run(selected, timeout, run_all, jobs):
+    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
+    if not pattern:
+        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
+        return 2
     rows = read_table()
     table = units()
-    killed = survived = not_run = 0
-    for row in rows:
-        if selected and row["id"] not in selected:
-            continue
-        if not selected and not run_all and not table.get(row["unit"], (None, None, False))[2]:
-            continue
-        workdir = ROOT / "build" / "mutants" / row["id"]
-        if not apply(row, workdir):
-            print(f"{row['id']}: line changed, not run")
-            not_run += 1
-            continue
-        try:
-            result = subprocess.run(["make", "-s", "-j4", "BUILD=build", row["test"]], cwd=workdir,
-                                    capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            print(f"{row['id']}: wall-clock time-out, not a kill")
-            not_run += 1
-            continue
-        log = result.stdout + result.stderr
-        (workdir / "mutant.log").write_text(log)
-        if result.returncode == 0:
-            print(f"{row['id']}: SURVIVED ({row['file']}:{row['line']})")
-            survived += 1
-        elif "BUILD-ERROR" in log or "%Error" in log and "Exiting due to" in log:
-            print(f"{row['id']}: build error, not a kill")
-            not_run += 1
-        else:
-            print(f"{row['id']}: killed by {row['test']}")
-            killed += 1
-    print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
-    return 0 if survived == 0 and not_run == 0 else 1
+    if selected:
+        chosen = [row for row in rows if row["id"] in selected]
+    else:
+        chosen = [row for row in rows if run_all or table.get(row["unit"], (None, None, False))[2]]
+    if not chosen:
+        print("no rows selected")
+        return 2
+    waivers = [row["id"] for row in rows if waiver(row["note"])]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} rows are waived ({' '.join(waivers)}), at most {MAX_WAIVERS} may be")
+        return 2
+
+    lock = threading.Lock()
+    proven = proofs()
+
+    def one(row):
+        outcome = attempt(row, timeout, pattern, proven.get(row["id"]))
+        reason = waiver(row["note"])
+        with lock:
+            row["note"] = outcome + (f"; {reason}" if reason else "")
+            write_table(rows)
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['note']}", flush=True)
+        return outcome
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(one, chosen))
+
+    killed = sum(outcome.startswith("killed") for outcome in outcomes)
+    equivalent = sum(outcome.startswith("equivalent") for outcome in outcomes)
+    survived = [row for row, outcome in zip(chosen, outcomes) if outcome == "survived"]
+    waived = sum(bool(waiver(row["note"])) for row in survived)
+    other = len(chosen) - killed - equivalent - len(survived)
+    print(f"mutants: {len(chosen)} rows, {killed} killed, {equivalent} proven equivalent, "
+          f"{len(survived)} survived ({waived} waived), {other} without a verdict")
+    return 0 if killed + equivalent + waived == len(chosen) else 1
 
 
 def main():
@@ -207,13 +366,14 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
+    run_parser.add_argument("--jobs", type=int, default=4, help="rows run at once")
     run_parser.add_argument("--all", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.ids, args.timeout, args.all)
+    return run(args.ids, args.timeout, args.all, args.jobs)
 
 
 if __name__ == "__main__":

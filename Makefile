@@ -23,7 +23,7 @@ test: unit
 
 all: lint elab test
 
-ci: tools-check lint elab test
+ci: tools-check lint elab test mutants-ci
 
 lint: $(addprefix lint-,$(CONFIGS))
 

@@ -17,6 +17,7 @@
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
   `include "test_review.svh"
+  `include "test_mutant_regs.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -60,6 +61,7 @@
   `PG_TEST(dr1_write_port)
   `PG_TEST(dr18_mac_chain)
   `PG_TEST(dr19_defect_record)
+  `PG_TEST(mutant_regs)
 
   task automatic run_test(string name);
     #1;

@@ -21,4 +21,4 @@ mutants:
 
 # the rows of units whose own tests pass, as marked in units.tsv
 mutants-ci:
-	$(mutant_run)
+	$(mutant_run) --recorded-proofs

@@ -314,7 +314,7 @@ def waiver(note):
     return reason if reason.startswith("waived") else ""
 
 
-def run(selected, timeout, run_all, jobs):
+def run(selected, timeout, run_all, jobs, recorded_proofs):
     pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
     if not pattern:
         print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
@@ -337,6 +337,10 @@ def run(selected, timeout, run_all, jobs):
     proven = proofs()
 
     def one(row):
+        if recorded_proofs and row["id"] in proven and row["note"].startswith("equivalent"):
+            # proofs take minutes each, so a quick run keeps the verdict that make mutants recorded
+            print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
+            return row["note"]
         outcome = attempt(row, timeout, pattern, proven.get(row["id"]))
         reason = waiver(row["note"])
         with lock:
@@ -369,11 +373,13 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
     run_parser.add_argument("--jobs", type=int, default=4, help="rows run at once")
     run_parser.add_argument("--all", action="store_true")
+    run_parser.add_argument("--recorded-proofs", action="store_true",
+                            help="keep the recorded verdict of rows proved equivalent")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.ids, args.timeout, args.all, args.jobs)
+    return run(args.ids, args.timeout, args.all, args.jobs, args.recorded_proofs)
 
 
 if __name__ == "__main__":

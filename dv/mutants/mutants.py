@@ -216,7 +216,7 @@ def limited(command, folder, log_path, timeout):
 
 
 def proofs():
-    """Row id -> (top module, parameters, instances kept) for rows checked by a proof."""
+    """Row id -> (top module, parameters, modules cut out) for rows checked by a proof."""
     table = {}
     with open(Path(__file__).resolve().parent / "proofs.tsv") as handle:
         for row in csv.reader(handle, delimiter="\t"):
@@ -226,17 +226,19 @@ def proofs():
     return table
 
 
-def design_script(tree, top, parameters, kept, name):
+def design_script(tree, top, parameters, cut, name):
     files = " ".join(str(path) for path in sorted(tree.glob("rtl/*/*.v")))
     chparams = " ".join(f"-chparam {pair.replace('=', ' ')}" for pair in parameters)
-    script = f"read_verilog -sv -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\n"
-    if kept:
-        # every other instance is cut out, and its ports become ports of the top
-        script += f"expose -evert {top}/c:* " + " ".join(f"{top}/c:{cell} %d" for cell in kept) + "\n"
-    return script + f"proc\nflatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
+    script = f"read_verilog -sv -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\nproc\n"
+    if cut:
+        # instances of the cut modules are removed, and their ports become ports of the top
+        modules = " ".join(f"*{module}*" for module in cut)
+        script += (f"setattr -mod -set keep_hierarchy 1 {modules}\nflatten\n"
+                   f"expose -evert " + " ".join(f"{top}/t:*{module}*" for module in cut) + "\n")
+    return script + f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
 
 
-def prove(workdir, top, parameters, kept, timeout):
+def prove(workdir, top, parameters, cut, timeout):
     """Sequential equivalence of the original and the mutated module, from reset.
 
     Both copies are flattened into one miter whose inputs are shared. The wrapper holds rst_n low
@@ -245,8 +247,8 @@ def prove(workdir, top, parameters, kept, timeout):
     """
     folder = workdir / "proof"
     folder.mkdir()
-    script = (design_script(ROOT, top, parameters, kept, "gold") +
-              design_script(workdir, top, parameters, kept, "gate") +
+    script = (design_script(ROOT, top, parameters, cut, "gold") +
+              design_script(workdir, top, parameters, cut, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
               "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
               "setundef -undriven -zero\nsetundef -init -zero\nwrite_rtlil miter.il\nwrite_json miter.json\n")
@@ -273,7 +275,7 @@ def prove(workdir, top, parameters, kept, timeout):
         return f"no verdict: proof time-out after {timeout} s"
     status = folder / "proof" / "status"
     verdict = status.read_text().split()[0] if status.exists() else "ERROR"
-    setting = f" with {' '.join(kept)}" if kept else ""
+    setting = f" without {' '.join(cut)}" if cut else ""
     setting += f" ({', '.join(parameters)})" if parameters else ""
     if verdict == "PASS":
         return f"equivalent: proven from reset on {top}{setting}"

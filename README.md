@@ -66,7 +66,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 |---|---|---|---|
 | top-level runs passing (28 tests and three random seeds at up to four builds) | 98 of 109, the 11 others are listed known failures | all | `make test` |
 | unit testbench runs passing | 9 of 9 | all | `make unit` |
-| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | see below | ten minutes | `.ci/run` |
+| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 2.5 minutes | ten minutes | `.ci/run` |
 | mutants (30 one-line faults) | 20 killed, 6 proved equivalent, 3 survived, 1 proof without verdict | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself (boot repair of four faulty cores within 200,000 is not measured) | `make test-boot_cycles-default` |
 | one core, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +336 ps, 70,129 cells | no negative slack | `make synth-core` |

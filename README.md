@@ -56,7 +56,7 @@ The test command, which CI runs, is
 make -j"$(nproc)" ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the four shipped builds), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds) and `test` (unit testbenches and the top-level suite at the four builds). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`) and `make unit-lsu-1`. `make test-verilator` runs the same top-level tests compiled by Verilator. `make synth-core` synthesizes one core at the default build and times it at the ASAP7 slow corner. `make mutants` runs the mutant table.
+It runs `lint` (Verilator -Wall and slang on the four shipped builds), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds) `test` (unit testbenches and the top-level suite at the four builds) and `mutants-ci` (the mutant rows of the units marked in `dv/mutants/units.tsv`). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`) and `make unit-lsu-1`. `make test-verilator` runs the same top-level tests compiled by Verilator. `make synth-core` synthesizes one core at the default build and times it at the ASAP7 slow corner. `make mutants` runs the mutant table.
 
 The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1, 2, 32), maximal (8, 8, 64) and heterogeneous (3 cores, 4 units, 32 registers, core 1 with a single multiplier).
 
@@ -66,7 +66,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 |---|---|---|---|
 | top-level runs passing (28 tests and three random seeds at up to four builds) | 98 of 109, the 11 others are listed known failures | all | `make test` |
 | unit testbench runs passing | 9 of 9 | all | `make unit` |
-| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 2.5 minutes | ten minutes | `.ci/run` |
+| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 4 minutes | ten minutes | `.ci/run` |
 | mutants (30 one-line faults) | 20 killed, 7 proved equivalent, 3 survived | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself (boot repair of four faulty cores within 200,000 is not measured) | `make test-boot_cycles-default` |
 | one core, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +336 ps, 70,129 cells | no negative slack | `make synth-core` |

@@ -399,7 +399,7 @@ The router is proved at two, three and four units with SymbiYosys, and each prop
 Mutants
 -------
 
-The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets ``mutant-core``, ``mutant-lsu``, ``mutant-interconnect`` and ``mutant-cluster`` each run a group of the tests above. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table. In the first run 20 rows were killed and seven were proved equivalent from reset. Three rows of the register block and the coordinator (M02, M07, M13) survived and are open, so the unit ``boot`` is not yet in ``mutants-ci``.
+The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets ``mutant-core``, ``mutant-lsu``, ``mutant-interconnect`` and ``mutant-cluster`` each run a group of the tests above. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table. Every row is closed: 23 are killed by a test (M02, M07 and M13 by ``mutant_regs``, written for them) and seven are proved equivalent from reset, four of them at reduced sizes or with modules cut out as ``proofs.tsv`` lists. No row is waived, and every unit's rows run in ``mutants-ci``, which keeps a recorded proof only while the RTL is unchanged.
 
 Measured targets
 ----------------

@@ -10,12 +10,14 @@ folder and runs the row's test there, several rows at once. The test stops at
 its first failing run. A row is killed when that run fails for any reason but
 a build error (SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock
 time-out; the cycle watchdog of the testbench is a kill. Rows listed in
-proofs.tsv are checked by a sequential equivalence proof instead of their test.
+proofs.tsv are checked by a sequential equivalence proof instead of their test,
+and with --recorded-proofs a proof recorded on the same RTL is not run again.
 The outcome goes into the note column, ahead of any "; waived ..." text.
 """
 
 import argparse
 import csv
+import hashlib
 import json
 import os
 import re
@@ -75,11 +77,12 @@ def read_table():
     if not TABLE.exists():
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
 
 
 def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of the tree, never to the product\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -199,9 +202,11 @@ def descendants(pid):
 
 def limited(command, folder, log_path, timeout):
     """Exit code of a command run with a wall-clock limit, or None when the limit ended it."""
+    # the make in the copy runs serially and without -k, whatever the calling make was given
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=environment)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -226,6 +231,14 @@ def proofs():
     return table
 
 
+def rtl_digest():
+    """Short hash of every RTL source a proof reads."""
+    text = hashlib.sha256()
+    for path in sorted(ROOT.glob("rtl/*/*.v")) + sorted(ROOT.glob("rtl/include/*.vh")):
+        text.update(path.read_bytes())
+    return text.hexdigest()[:12]
+
+
 def design_script(tree, top, parameters, cut, name):
     files = " ".join(str(path) for path in sorted(tree.glob("rtl/*/*.v")))
     chparams = " ".join(f"-chparam {pair.replace('=', ' ')}" for pair in parameters)
@@ -247,6 +260,7 @@ def prove(workdir, top, parameters, cut, timeout):
     """
     folder = workdir / "proof"
     folder.mkdir()
+    digest = rtl_digest()
     script = (design_script(ROOT, top, parameters, cut, "gold") +
               design_script(workdir, top, parameters, cut, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
@@ -278,7 +292,7 @@ def prove(workdir, top, parameters, cut, timeout):
     setting = f" without {' '.join(cut)}" if cut else ""
     setting += f" ({', '.join(parameters)})" if parameters else ""
     if verdict == "PASS":
-        return f"equivalent: proven from reset on {top}{setting}"
+        return f"equivalent: proven from reset on {top}{setting}, rtl {digest}"
     if verdict == "FAIL":
         return f"not equivalent: the proof on {top}{setting} found a difference"
     return f"no verdict: proof on {top}{setting} ended {verdict}"
@@ -337,11 +351,16 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
 
     lock = threading.Lock()
     proven = proofs()
+    digest = rtl_digest()
+    # proofs take longest, so they start first
+    chosen.sort(key=lambda row: row["id"] not in proven)
 
     def one(row):
-        if recorded_proofs and row["id"] in proven and row["note"].startswith("equivalent"):
-            # proofs take minutes each, so a quick run keeps the verdict that make mutants recorded
-            print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
+        if recorded_proofs and row["id"] in proven and row["note"].startswith("equivalent") and \
+                row["note"].endswith(f"rtl {digest}"):
+            # proofs take minutes each, so a quick run keeps a verdict recorded on the same RTL
+            with lock:
+                print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
             return row["note"]
         outcome = attempt(row, timeout, pattern, proven.get(row["id"]))
         reason = waiver(row["note"])

@@ -67,7 +67,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | top-level runs passing (28 tests and three random seeds at up to four builds) | 98 of 109, the 11 others are listed known failures | all | `make test` |
 | unit testbench runs passing | 9 of 9 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 4 minutes | ten minutes | `.ci/run` |
-| mutants (30 one-line faults) | 20 killed, 7 proved equivalent, 3 survived | every row killed or proved, at most two waived | `make mutants` |
+| mutants (30 one-line faults) | 23 killed, 7 proved equivalent (four at reduced sizes), none waived | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself (boot repair of four faulty cores within 200,000 is not measured) | `make test-boot_cycles-default` |
 | one core, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +336 ps, 70,129 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +479, IF2 +939, ID +1122, RR +1122, EX1 +336, EX2 +356, load-store unit +352 ps | no negative slack | `make synth-core` |
@@ -89,6 +89,5 @@ The timing figures are from synthesis with ideal clocks and no wires. Place and 
 | halt request | CTRL.HALT waits for a boundary outside delay slots, and the address of the bundle waiting in decode is not kept for a later resume |
 | CORE CTRL START and HALT, host writes to a running core's program TCM, interrupts | not exercised by any test yet |
 | crossbar | an initiator that stops in the middle of a write burst keeps its target locked, and no assertion checks forward progress (only the testbench watchdogs do) |
-| mutants M02, M07 and M13 | open: they survive the tests (register block read bursts, COORD spares count, register block response flow control), so the cluster units are not in `mutants-ci` |
 | coverage, formal proofs, place and route, equivalence checking, gate-level simulation | not run yet |
 | OpenOCD test of the TAP | not written yet |

@@ -97,3 +97,292 @@ Crossbar ports
 The crossbar arbitrates each target round robin among the initiators. Every initiator and target port has a register slice on its request path and on its response path, so a request takes two cycles from initiator to target and a response two cycles back. The crossbar decodes the address and answers unmapped addresses itself with DECERR. A target decodes only the offset bits inside its own window. An initiator sends a request to a new target only after every response to its earlier requests has returned, which keeps its responses in order without a reorder buffer. For this rule AXI reads and AXI writes count as two separate targets, because the AXI4 manager may complete them in either order. The firewall checks every request before arbitration and answers a refused one itself with DECERR. The current RTL has no firewall, so every decoded request reaches its target. With each request to the AXI4 manager target the crossbar passes the sideband ``s_axi_req_id`` (5 bits), the initiator's AXI ID: core *k*'s load-store port *k*, core *k*'s repair port 8 + *k*, the host window 16, the debug module 17.
 
 The coordinator hands transfers of the local and global phases to a transfer controller directly as descriptor words, without placing descriptors in memory. The repair port's requests carry the rights of whatever started the transfer, as listed in :doc:`interface`.
+
+Repair hardware
+---------------
+
+The repair units are connected as below. A signal of width *W* per core or per unit is flattened, core or unit *i* at bits ``i*W+W-1 : i*W``. NU is NUM_UNITS and NC is NUM_CORES. Pulses last one cycle. Levels named ``*_pass`` or ``*_done`` stay until the next start of their unit.
+
+Fault map wiring
+~~~~~~~~~~~~~~~~
+
+The fault map of core *k* is stored in its repair block in ``pg_regs`` and reaches the core as three static vectors. They change only while the core is halted, so the router treats them as constants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - bit
+   * - ``fmap_op``
+     - 3*NU
+     - ``3*u + c`` for unit *u* and operator *c* (0 ALU, 1 SHIFT, 2 MAC)
+   * - ``fmap_mux``
+     - 2*NU
+     - ``2*u + k`` for unit *u* and operand *k*
+   * - ``fmap_path``
+     - 4*NU*NU
+     - ``((2*c + k)*NU + p)*2 + q`` for consumer *c*, operand *k*, producer *p* and path *q* (0 result, 1 write-back)
+   * - ``router_delay_only``
+     - 1
+     - ROUTER.DELAY_ONLY of the core
+
+Decode and execution
+~~~~~~~~~~~~~~~~~~~~
+
+The issue packet from decode to ``pg_exec`` keeps its per-unit fields (``issue_valid``, ``issue_slot``, ``issue_imm``, ``issue_read_a/b``, ``issue_use_a/b``, ``issue_forward_a/b``), filled by the router's unit select instead of the identity. Three fields carry the captured operands of a split bundle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``issue_capture``
+     - NU
+     - bit *s*: slot *s*'s operation is delayed in this first issue cycle. Lane *s* reads the slot's operands through unit *s*'s register-file read ports and carries its forwarding selects, with ``issue_valid[s]`` clear. In EX1 a capture network that uses the producers' result and write-back registers directly, never the faultable path and mux nets, stores both operands and the predicate test of slot *s*
+   * - ``issue_captured``
+     - NU
+     - bit *u*: unit *u*'s operation is a delayed one. Its forwarding selects are zero, its operands enter at the register-file input of unit *u*'s read-port muxes from the capture registers, and its predicate test is the captured one
+   * - ``issue_capture_slot``
+     - 3*NU
+     - the slot whose capture registers unit *u* uses
+
+A lane is never both capturing and executing in one cycle, because a delayed operation's own unit takes no other operation in the first issue cycle. The capture registers of slot *s* are written at the end of EX1 of the first issue cycle, so a delayed operation that issues in the next cycle finds them in its own EX1.
+
+Self-test and execution
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``test_mode`` is set the core is halted and ``pg_core`` takes the issue packet from the self-test unit instead of decode. The self-test unit drives the same fields with registered outputs, and these in addition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir (at ``pg_exec``)
+     - width
+     - meaning
+   * - ``test_mode``
+     - in
+     - 1
+     - test mode. MAC operations use each unit's private test accumulator T instead of the accumulator file, and write no accumulator
+   * - ``test_operand_a``, ``test_operand_b``
+     - in
+     - NU*32
+     - taken in RR instead of the register-file read data, so they pass the register-file input of the read-port muxes in EX1
+   * - ``test_acc_load``
+     - in
+     - 1
+     - with the packet: the MAC operations of this packet see ``test_acc_value`` as T in EX2
+   * - ``test_acc_value``
+     - in
+     - 40
+     - the value W loaded into T
+   * - ``test_observe_select``
+     - in
+     - 3
+     - what each unit reports: 0 ALU, 1 SHIFT, 2 MAC, 3 operand A mux output, 4 operand B mux output
+   * - ``test_observe_valid``
+     - out
+     - NU
+     - registered, one cycle after the observed stage (EX1 for ALU, SHIFT and the muxes, EX2 for MAC)
+   * - ``test_observe_value``
+     - out
+     - NU*40
+     - the MISR input of :doc:`repair` for the unit's pattern: ``{8'b0, r}``, ``{f, 7'b0, r}``, ``T ^ {8'b0, r} ^ {f, 39'b0}`` or ``{8'b0, v}``
+
+Per-core repair ports of ``pg_core``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``fmap_op``, ``fmap_mux``, ``fmap_path``, ``router_delay_only``
+     - in
+     -
+     - above
+   * - ``perf_reroutes``, ``perf_fallback``, ``perf_fallback_unmarked``
+     - out
+     - 32 each
+     - REROUTES, FALLBACK_CYCLES, FALLBACK_UNMARKED
+   * - ``selftest_start``
+     - in
+     - 1
+     - pulse, only while the core is halted: run self-test and diagnosis
+   * - ``selftest_busy``
+     - out
+     - 1
+     -
+   * - ``selftest_done``
+     - out
+     - 1
+     - pulse when the self-test unit has finished, with or without success
+   * - ``diag_done``
+     - out
+     - 1
+     - level: the fault map words and the defect record (MARKER last) were written and answered OKAY
+   * - ``selftest_cycles``
+     - out
+     - 32
+     - SELFTEST_CYCLES
+   * - ``guard_start``
+     - in
+     - 1
+     - pulse: write and read back the defect record MARKER, read bundle 0 of the own program TCM, and on success write the two KEY words
+   * - ``guard_done``
+     - out
+     - 1
+     - pulse
+   * - ``guard_port_pass``
+     - out
+     - 1
+     - level: every guard access answered OKAY with the expected data and both KEY writes were accepted
+   * - ``m_test_*``
+     - initiator
+     - cluster bus
+     - the self-test unit's bus port, joined with the transfer controller and the engine at the core's repair port
+
+Engine ports
+~~~~~~~~~~~~
+
+``pg_engine`` sits beside each core's transfer controller in ``pg_cluster`` (``g_core[k].u_engine``). It reads the target core's fault map as bus reads of FMAP_OP, FMAP_MUX and FMAP_PATH_c from the register block, and takes the target's operator mix from the cluster parameter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``start``
+     - in
+     - 1
+     - pulse: rebind bundles 0 to ``length-1`` of core ``target``'s program TCM with that core's fault map
+   * - ``target``
+     - in
+     - 3
+     -
+   * - ``length``
+     - in
+     - 11
+     - bundles, at most PTCM_DEPTH
+   * - ``busy``, ``done``, ``error``
+     - out
+     - 1 each
+     - ``done`` is a pulse, ``error`` a level until the next start (a bus error answer)
+   * - ``progress``
+     - out
+     - 1
+     - pulse for every finished bundle, for the coordinator's watchdog
+   * - ``marked``, ``cycles``
+     - out
+     - 32 each
+     - ENGINE_MARKED and ENGINE_CYCLES of the last run
+   * - ``kat_start``, ``kat_done``, ``kat_pass``
+     - in, out, out
+     - 1 each
+     - the known-answer check, a pulse, a pulse and a level
+   * - ``m_*``
+     - initiator
+     - cluster bus
+     - joined at the repair port
+
+Repair port
+~~~~~~~~~~~
+
+``pg_repair_port`` joins the transfer controller, the self-test unit and the engine of core *k* onto crossbar initiator NUM_CORES + *k*. It grants one client at a time and changes the grant only between bursts when the granted client has no response outstanding, so responses need no routing table. It reports ``progress`` (a request or response beat, or a request waiting for ready) to the coordinator's watchdog.
+
+Coordinator, register block and firewall
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - width
+     - meaning
+   * - ``selftest_start``, ``guard_start``
+     - coordinator, cores
+     - NC
+     -
+   * - ``selftest_done``, ``diag_done``, ``guard_done``, ``guard_port_pass``
+     - cores, coordinator
+     - NC
+     -
+   * - ``engine_start``, ``engine_target``, ``engine_length``, ``engine_kat_start``
+     - coordinator, engines
+     - NC, 3*NC, 11*NC, NC
+     -
+   * - ``engine_busy``, ``engine_done``, ``engine_error``, ``engine_progress``, ``engine_kat_done``, ``engine_kat_pass``
+     - engines, coordinator
+     - NC each
+     -
+   * - ``repair_progress``
+     - repair ports, coordinator
+     - NC
+     -
+   * - ``repair_cfg``
+     - register block, coordinator
+     - 2
+     - REPAIR_CFG
+   * - ``barrier_limit``, ``watchdog_limit``
+     - register block, coordinator
+     - 32 each
+     -
+   * - ``class_healthy``
+     - register block, coordinator
+     - 4*NC
+     - DEFECT[3:0] of each core, from its fault map and mix
+   * - ``key_done``
+     - register block, coordinator
+     - NC
+     - pulse: the second KEY word followed the first from core *k*'s repair port
+   * - ``repair_ctrl_selftest``, ``repair_ctrl_rebind``
+     - register block, coordinator
+     - NC each
+     - pulses of REPAIR_CTRL, already checked against the access rules
+   * - ``rebind_length``
+     - register block, coordinator
+     - 11*NC
+     - REBIND_LEN
+   * - ``defect_flags``
+     - coordinator, register block
+     - 4*NC
+     - DEFECT[11:8] of each core: DIAG_DONE, KAT_PASS, PORT_PASS, GUARD_PASS
+   * - ``repair_status``
+     - coordinator, register block
+     - 4*NC
+     - REPAIR_STATUS
+   * - ``coord_value``
+     - coordinator, register block
+     - 16
+     - COORD
+   * - ``task_state``
+     - coordinator, register block
+     - 5*NC
+     - TASK_STATE, PROGRESS and UNASSIGNED
+   * - ``remap_write``, ``remap_task``, ``remap_value``
+     - coordinator, register block
+     - 1, 3, 3
+     - REMAP entry written at the end of a task rebinding
+   * - ``entry_write``, ``entry_value``
+     - coordinator, register block
+     - NC, 10*NC
+     - ENTRY register written at release
+   * - ``boot_running``
+     - coordinator, firewall and register block
+     - 1
+     -
+   * - ``rights_local``, ``rights_own_ptcm``, ``rights_master``, ``rights_host``
+     - coordinator, firewall
+     - NC each
+     - the rights of repair port *k* (:doc:`interface`): own FMAP before the report, own program TCM after guard and key, every program TCM in the global phase, or the rights of the host that started its transfer or rebinding
+   * - ``fw_refused``, ``fw_address``, ``fw_initiator``
+     - crossbar and register block, register block
+     - 1, 32, 5
+     - one refused write, logged in FW_ADDR and FW_INFO

@@ -265,4 +265,111 @@
 `define PG_ST_EXCEPTION     4'd10
 `define PG_ST_IDLE          4'd11
 
+// repair and firewall registers of the register block
+`define PG_REG_REPAIR_CFG     16'h0028
+`define PG_REG_COORD          16'h002C
+`define PG_REG_BARRIER_LIMIT  16'h0030
+`define PG_REG_WATCHDOG_LIMIT 16'h0034
+`define PG_REG_FW_ADDR        16'h0038
+`define PG_REG_FW_INFO        16'h003C
+`define PG_REG_TASK_STATE     16'h0240
+`define PG_REG_IRQ_ROUTE      16'h0600
+`define PG_REG_IRQ_PENDING    16'h0680
+`define PG_REG_REPAIR_BASE    16'h1000
+`define PG_REG_REPAIR_STRIDE  16'h0100
+`define PG_REPAIR_CFG_RESET   2'b11
+`define PG_BARRIER_RESET      32'h0002_0000
+`define PG_WATCHDOG_RESET     32'h0000_4000
+
+// repair block offsets within a core's repair block
+`define PG_REP_FMAP_OP        8'h00
+`define PG_REP_FMAP_MUX       8'h04
+`define PG_REP_FMAP_PATH      8'h08
+`define PG_REP_DEFECT         8'h40
+`define PG_REP_ROUTER         8'h44
+`define PG_REP_REROUTES       8'h48
+`define PG_REP_FALLBACK       8'h4C
+`define PG_REP_FALLBACK_UNMARKED 8'h50
+`define PG_REP_ENGINE_MARKED  8'h54
+`define PG_REP_ENGINE_CYCLES  8'h58
+`define PG_REP_SELFTEST_CYCLES 8'h5C
+`define PG_REP_KEY            8'h60
+`define PG_REP_REPAIR_CTRL    8'h64
+`define PG_REP_REPAIR_STATUS  8'h68
+`define PG_REP_REBIND_LEN     8'h6C
+
+// DEFECT fields
+`define PG_DEFECT_CLASS_ALU   0
+`define PG_DEFECT_CLASS_SHIFT 1
+`define PG_DEFECT_CLASS_MAC   2
+`define PG_DEFECT_CLASS_MEM   3
+`define PG_DEFECT_DIAG_DONE   8
+`define PG_DEFECT_KAT_PASS    9
+`define PG_DEFECT_PORT_PASS   10
+`define PG_DEFECT_GUARD_PASS  11
+
+// guard keys and defect record
+`define PG_KEY_FIRST          32'h4B45_5931
+`define PG_KEY_SECOND         32'h4B45_5932
+`define PG_RECORD_MARKER_BASE 32'h5044_5200
+`define PG_RECORD_MARKER      8'h00
+`define PG_RECORD_DEFECT      8'h04
+`define PG_RECORD_FMAP_OP     8'h08
+`define PG_RECORD_FMAP_MUX    8'h0C
+`define PG_RECORD_FMAP_PATH   8'h10
+`define PG_RECORD_SELFTEST_CYCLES 8'h30
+
+// fallback marks, inside a program TCM window
+`define PG_MARK_OFFSET        32'h0008_0000
+
+// fault-map operators, operands and paths
+`define PG_OPERATOR_ALU       0
+`define PG_OPERATOR_SHIFT     1
+`define PG_OPERATOR_MAC       2
+`define PG_OPERAND_A          0
+`define PG_OPERAND_B          1
+`define PG_PATH_RESULT        0
+`define PG_PATH_WRITEBACK     1
+
+// self-test sessions, pattern generator and signature register
+`define PG_SESSION_ALU        0
+`define PG_SESSION_SHIFT      1
+`define PG_SESSION_MAC        2
+`define PG_SESSION_MUX        3
+`define PG_SESSION_PATH       5
+`define PG_SESSIONS_MAX       37
+`define PG_CORNER_PATTERNS    256
+`define PG_RANDOM_PATTERNS    2048
+`define PG_PORT_PATTERNS      64
+`define PG_LFSR_SEED          32'hACE1_0000
+`define PG_LFSR_TAPS          32'h0040_0007
+`define PG_MISR_W             40
+`define PG_MISR_TAPS          40'h40_0028_0001
+
+// self-test observation select
+`define PG_OBSERVE_W          3
+`define PG_OBSERVE_ALU        3'd0
+`define PG_OBSERVE_SHIFT      3'd1
+`define PG_OBSERVE_MAC        3'd2
+`define PG_OBSERVE_OPERAND_A  3'd3
+`define PG_OBSERVE_OPERAND_B  3'd4
+
+// coordinator phases (COORD.PHASE) and task progress (TASK_STATE)
+`define PG_PHASE_IDLE         3'd0
+`define PG_PHASE_LOCAL        3'd1
+`define PG_PHASE_ELECTION     3'd2
+`define PG_PHASE_GLOBAL       3'd3
+`define PG_PHASE_RELEASED     3'd4
+`define PG_PROGRESS_NONE      3'd0
+`define PG_PROGRESS_PROGRAM   3'd1
+`define PG_PROGRESS_DATA      3'd2
+`define PG_PROGRESS_REBOUND   3'd3
+`define PG_PROGRESS_RELEASED  3'd4
+
+// initiator numbers as AXI IDs
+`define PG_ID_LSU_BASE        5'd0
+`define PG_ID_REPAIR_BASE     5'd8
+`define PG_ID_HOST            5'd16
+`define PG_ID_DEBUG           5'd17
+
 `endif

@@ -30,6 +30,34 @@ module pg_core #(
     output wire ecc_uncorrectable,
     output wire bus_error,
     output wire dtcm_ready,
+    input wire [NUM_UNITS*3-1:0] fmap_op,
+    input wire [NUM_UNITS*2-1:0] fmap_mux,
+    input wire [NUM_UNITS*NUM_UNITS*4-1:0] fmap_path,
+    input wire router_delay_only,
+    output wire [31:0] perf_reroutes,
+    output wire [31:0] perf_fallback,
+    output wire [31:0] perf_fallback_unmarked,
+    input wire selftest_start,
+    output wire selftest_busy,
+    output wire selftest_done,
+    output wire diag_done,
+    output wire [31:0] selftest_cycles,
+    input wire guard_start,
+    output wire guard_done,
+    output wire guard_port_pass,
+    output wire m_test_req_valid,
+    input wire m_test_req_ready,
+    output wire [`PG_BUS_AW-1:0] m_test_req_addr,
+    output wire m_test_req_write,
+    output wire [`PG_BUS_LEN_W-1:0] m_test_req_len,
+    output wire m_test_req_last,
+    output wire [`PG_BUS_DW-1:0] m_test_req_wdata,
+    output wire [`PG_BUS_SW-1:0] m_test_req_wstrb,
+    input wire m_test_rsp_valid,
+    output wire m_test_rsp_ready,
+    input wire [`PG_BUS_DW-1:0] m_test_rsp_rdata,
+    input wire [2-1:0] m_test_rsp_err,
+    input wire m_test_rsp_last,
     output wire m_rmt_req_valid,
     input wire m_rmt_req_ready,
     output wire [`PG_BUS_AW-1:0] m_rmt_req_addr,
@@ -113,6 +141,25 @@ module pg_core #(
   wire [                  1:0] load_valid;
   wire [             2*RW-1:0] load_rd;
   wire [             2*32-1:0] load_data;
+
+  // placeholders until the router and the self-test unit are connected
+  assign perf_reroutes = 32'd0;
+  assign perf_fallback = 32'd0;
+  assign perf_fallback_unmarked = 32'd0;
+  assign selftest_busy = 1'b0;
+  assign selftest_done = 1'b0;
+  assign diag_done = 1'b0;
+  assign selftest_cycles = 32'd0;
+  assign guard_done = 1'b0;
+  assign guard_port_pass = 1'b0;
+  assign m_test_req_valid = 1'b0;
+  assign m_test_req_addr = {`PG_BUS_AW{1'b0}};
+  assign m_test_req_write = 1'b0;
+  assign m_test_req_len = {`PG_BUS_LEN_W{1'b0}};
+  assign m_test_req_last = 1'b1;
+  assign m_test_req_wdata = {`PG_BUS_DW{1'b0}};
+  assign m_test_req_wstrb = {`PG_BUS_SW{1'b0}};
+  assign m_test_rsp_ready = 1'b1;
 
   pg_frontend #(
       .CORE_ID  (CORE_ID),

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The router and the engine will get theirs when they are built, and the router's properties will then be proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
+The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The rebinding engine has its own testbench as well. The router will get its own when it is built, and its properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
 
 Reference model
 ---------------
@@ -28,8 +28,8 @@ Invariants
      - a bound checker that compares ``alu_valid``, ``shift_valid`` and ``mac_valid`` (:doc:`fault_model`) with the core's fault map in every cycle, and router assertions for muxes and forwarding paths
      - not written yet, because the router, the fault map and the valid nets are not built
    * - Each engine output bundle is a permutation of its input, with every operation present once on a unit that can execute it
-     - a checker that reads the image before and after each engine run: equal multisets of slots, every operation with the static capability on its new unit, marked bundles unchanged, no two stores exchanged
-     - not written yet, because the engine is not built
+     - the engine testbench, which reads the image before and after each engine run: equal multisets of slots, every operation on a unit that can execute it, marked and illegal bundles unchanged, no two stores exchanged
+     - written, and fails against the port-list shell of ``pg_engine``
 
 Scoreboard
 ----------
@@ -93,6 +93,23 @@ Testbench
 * Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers and the FIFOs (``dv/checkers``).
 
 Tests run with assertions on, on fixed seeds, directed and random, with backpressure, error responses and resets under traffic. Two runs (``smoke`` and ``random3``) start from a random initial state and check that every control output is known after reset.
+
+Engine testbench
+----------------
+
+``dv/unit/engine`` runs ``pg_engine`` alone, built once per unit count from 2 to 8 (runs ``engine2-1`` to ``engine8-1``, the 2- and 4-unit builds with 32 registers). Its four target cores have different operator mixes: the default mix, a single shifter and multiplier, every operator on every unit, and alternating shifters and multipliers. A bus model answers for the target core's program TCM window, mark window and FMAP words with the rules of :doc:`interface`, under random request backpressure, response gaps and latencies of 4 to 16 cycles. It fails the run on any access outside those windows, a write beyond the image, a broken strobe or half-bundle rule, a burst that crosses 4 KB, a payload that changes under backpressure and a request to a new target while responses are owed.
+
+Images are random bundles of every class in their legal slots, with NOPs (some with non-zero fields), predicated operations, control operations in slot 0, loads and stores, and about 3% illegal bundles. A fault map holds one fault (an operator, a read-port mux, or a forwarding path that the image uses) or two to five. After each run the checker takes the bundles in address order, with the engine's output as the history:
+
+* an illegal bundle is unchanged and unmarked,
+* a marked bundle is unchanged,
+* an unmarked bundle is a permutation of its input words, with every operation on a unit that meets conditions 1 to 3 of the capability rule, condition 4 as well where it moved, and no two stores exchanged,
+* a bundle whose operations can all stay where they are is left alone,
+* with a single fault, a bundle is marked only where an exhaustive search over all permutations finds none.
+
+The forwarding check models a fault-free core that runs the rewritten bundles in address order with the interlocks of :doc:`pipeline`, and derives from it each bundle's issue cycle and each operand's candidates and paths. The five bundles after an illegal bundle are checked without the forwarding rules and without the search, because the specification does not say how the engine times an illegal bundle. Runs with several faults report the engine's mark rate beside the exhaustive search's and do not fail on the difference.
+
+The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, ``marked`` and ``cycles``. ``make unit-engine`` runs the seven builds and prints the times and mark rates.
 
 Configurations
 --------------
@@ -262,22 +279,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - a host-written map leaves a class with no healthy unit, and the core halts with CAUSE 3
      -
      - not written yet, router not built
-   * - ``engine_rotation``
-     - a rotation path with no NOP slot
-     -
-     - not written yet, engine not built
-   * - ``engine_store_pair``
-     - two stores to one word with a faulty result path to one of them
-     - DR-6
-     - not written yet, engine not built
-   * - ``engine_random``
-     - random images and fault maps, permutation invariant, marked bundles unchanged
-     -
-     - not written yet, engine not built
-   * - ``engine_time``
-     - a 1024-bundle image under 16,000 cycles at 6 units, and the 8-unit run
-     - DR-21
-     - not written yet, engine not built
+   * - ``unit-engine2-1`` to ``unit-engine8-1`` (``engine_rotation``, ``engine_store_pair``, ``engine_random``, ``engine_time``)
+     - the engine alone at 2 to 8 units (below): a rotation with no NOP slot, the two stores of DR-6, random images and fault maps against the permutation invariant and an exhaustive search, and the 1024-bundle time at 6 and 8 units
+     - DR-6, DR-21
+     - fail, because ``pg_engine`` is a port-list shell. Not in ``make unit`` until the engine is built
    * - ``selftest_diagnosis``
      - each single stuck fault on a fault-plant net sets exactly its map bit, or its unit's dependent bits as listed in :doc:`repair`
      -

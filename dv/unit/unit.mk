@@ -15,6 +15,15 @@ UNIT_LIST_xbar8 := $(UNIT_LIST_xbar)
 UNIT_TOP_xbar8 := pg_xbar_tb
 UNIT_ARGS_xbar8 := -G NUM_CORES=8
 
+# the rebinding engine, one build per unit count; run engineN-1 is NUM_UNITS=N
+UNIT_ENGINE_UNITS := 2 3 4 5 6 7 8
+UNIT_ENGINE_RUNS := $(foreach units,$(UNIT_ENGINE_UNITS),engine$(units)-1)
+$(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_LIST_engine$(units) := dv/unit/engine/engine_unit.f))
+$(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_TOP_engine$(units) := engine_unit_tb))
+$(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_ARGS_engine$(units) := -G NUM_UNITS=$(units)))
+UNIT_ARGS_engine2 += -G NUM_REGS=32
+UNIT_ARGS_engine4 += -G NUM_REGS=32
+
 unit_name = $(firstword $(subst -, ,$(1)))
 unit_seed = $(lastword $(subst -, ,$(1)))
 
@@ -36,3 +45,13 @@ $(UNIT_BUILD)/%.result: dv-force
 # a single unit run, for example make unit-lsu-2
 unit-%: $(UNIT_BUILD)/%.result
 	@tail -n 3 $(UNIT_BUILD)/$*.log; grep -qx pass $<
+
+# every engine build
+.PHONY: unit-engine
+unit-engine: $(foreach run,$(UNIT_ENGINE_RUNS),$(UNIT_BUILD)/$(run).result)
+	@failed=0; for run in $(UNIT_ENGINE_RUNS); do \
+	  grep -h -E '^(engine time|single faults|multiple faults)' $(UNIT_BUILD)/$$run.log; \
+	  if [ "$$(cat $(UNIT_BUILD)/$$run.result)" != pass ]; then failed=$$((failed + 1)); \
+	    echo "FAIL unit $$run, log $(UNIT_BUILD)/$$run.log"; fi; \
+	done; \
+	echo "engine unit tests: $$(( $(words $(UNIT_ENGINE_RUNS)) - failed )) passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -338,6 +338,10 @@ Coordinator, register block and firewall
      - register block, coordinator
      - 4*NC
      - DEFECT[3:0] of each core, from its fault map and mix
+   * - ``fmap_empty``
+     - register block, coordinator
+     - NC
+     - core *k*'s FMAP_OP, FMAP_MUX and FMAP_PATH_c words are all zero
    * - ``key_done``
      - register block, coordinator
      - NC

@@ -13,5 +13,7 @@ rtl/cluster/pg_tap.v
 rtl/cluster/pg_xfer.v
 rtl/cluster/pg_regs.v
 rtl/cluster/pg_host.v
+rtl/cluster/pg_coord_local.v
+rtl/cluster/pg_coord_global.v
 rtl/cluster/pg_coord.v
 rtl/cluster/pg_cluster.v

@@ -1,0 +1,880 @@
+`include "pg_defs.vh"
+
+module coord_unit_tb;
+
+  localparam int NC = 4;
+  localparam int TimeLimit = 400000;
+  localparam logic [31:0] ProgBase = 32'h4000_0000;
+  localparam logic [31:0] DataBase = 32'h4100_0000;
+  localparam logic [31:0] DataDst = 32'h0000_0100;
+
+  typedef struct {
+    int initiator;
+    logic [31:0] source;
+    logic [31:0] destination;
+    logic [31:0] length;
+    longint start;
+    longint finish;
+    bit error;
+  } transfer_t;
+
+  typedef struct {
+    int initiator;
+    int target;
+    int length;
+    longint start;
+    longint finish;
+  } rebind_t;
+
+  typedef struct {
+    int task_id;
+    int core;
+    longint at;
+  } remap_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+
+  // register block and host side
+  logic boot_request;
+  logic [NC-1:0] core_start_request;
+  logic [NC-1:0] core_halt_request;
+  logic [NC*`PG_PC_W-1:0] core_entry_value;
+  logic [3:0] num_tasks;
+  logic [NC*256-1:0] task_words;
+  logic [8*3-1:0] remap_core;
+  logic [1:0] repair_cfg;
+  logic [31:0] barrier_limit;
+  logic [31:0] watchdog_limit;
+  logic [NC*4-1:0] class_healthy;
+  logic [NC-1:0] fmap_empty;
+  logic [NC-1:0] key_done;
+  logic [NC-1:0] repair_ctrl_selftest;
+  logic [NC-1:0] repair_ctrl_rebind;
+  logic [NC*11-1:0] rebind_length;
+
+  // outputs
+  logic num_tasks_write;
+  logic [3:0] num_tasks_value;
+  logic table_write;
+  logic [3:0] table_write_beat;
+  logic [`PG_BUS_DW-1:0] table_write_data;
+  logic boot_busy;
+  logic boot_done;
+  logic boot_error;
+  logic [NC-1:0] tasks_ended;
+  logic [31:0] boot_cycles;
+  logic [NC*`PG_STATE_W-1:0] core_state;
+  logic [NC*5-1:0] task_state;
+  logic [15:0] coord_value;
+  logic event_boot_done;
+  logic event_boot_error;
+  logic event_tasks_ended;
+  logic fetch_req_valid;
+  logic [`PG_BUS_AW-1:0] fetch_req_addr;
+  logic [`PG_BUS_LEN_W-1:0] fetch_req_len;
+  logic [NC-1:0] core_start;
+  logic [NC*`PG_PC_W-1:0] core_entry;
+  logic [NC-1:0] core_halt_req;
+  logic [NC*3-1:0] core_task_id;
+  logic [NC-1:0] xfer_direct_valid;
+  logic [NC-1:0] xfer_direct_ready;
+  logic [NC*32-1:0] xfer_direct_source;
+  logic [NC*32-1:0] xfer_direct_destination;
+  logic [NC*32-1:0] xfer_direct_length;
+  logic [NC-1:0] xfer_event_done;
+  logic [NC-1:0] xfer_event_error;
+  logic [NC-1:0] selftest_start;
+  logic [NC-1:0] guard_start;
+  logic [NC-1:0] selftest_done;
+  logic [NC-1:0] diag_done;
+  logic [NC-1:0] guard_done;
+  logic [NC-1:0] guard_port_pass;
+  logic [NC-1:0] engine_start;
+  logic [NC*3-1:0] engine_target;
+  logic [NC*11-1:0] engine_length;
+  logic [NC-1:0] engine_kat_start;
+  logic [NC-1:0] engine_busy;
+  logic [NC-1:0] engine_done;
+  logic [NC-1:0] engine_error;
+  logic [NC-1:0] engine_progress;
+  logic [NC-1:0] engine_kat_done;
+  logic [NC-1:0] engine_kat_pass;
+  logic [NC-1:0] repair_progress;
+  logic [NC*4-1:0] defect_flags;
+  logic [NC*4-1:0] repair_status;
+  logic remap_write;
+  logic [2:0] remap_task;
+  logic [2:0] remap_value;
+  logic [NC-1:0] entry_write;
+  logic [NC*`PG_PC_W-1:0] entry_value;
+  logic boot_running;
+  logic [NC-1:0] rights_local;
+  logic [NC-1:0] rights_own_ptcm;
+  logic [NC-1:0] rights_master;
+  logic [NC-1:0] rights_host;
+
+  // core halted and running
+  logic [NC-1:0] core_running;
+  logic [NC-1:0] core_halted;
+
+  // behaviour knobs of the responders
+  int selftest_cycles[NC];
+  bit selftest_hang[NC];
+  bit diag_ok[NC];
+  bit kat_ok[NC];
+  bit port_ok[NC];
+  bit engine_stall[NC];
+  bit engine_fail[NC];
+  logic [31:0] error_source;
+  bit error_once;
+  bit error_armed;
+  int stall_xfer_core;
+
+  transfer_t transfers[$];
+  rebind_t rebinds[$];
+  remap_t remaps[$];
+  int entry_seen[NC];
+  longint start_seen[NC];
+  int selftest_count[NC];
+  int kat_count[NC];
+  int guard_count[NC];
+  longint guard_pass_at[NC];
+  bit saw_progress_rebound[NC];
+  bit master_was_valid;
+
+  pg_coord #(
+      .NUM_CORES(NC),
+      .NUM_UNITS(6),
+      .UNIT_OPS ({NC * 6{3'b111}})
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .boot_auto              (1'b0),
+      .boot_request           (boot_request),
+      .fetch_request          (1'b0),
+      .core_start_request     (core_start_request),
+      .core_halt_request      (core_halt_request),
+      .core_entry_value       (core_entry_value),
+      .boot_table             (32'h0),
+      .num_tasks              (num_tasks),
+      .task_words             (task_words),
+      .remap_core             (remap_core),
+      .num_tasks_write        (num_tasks_write),
+      .num_tasks_value        (num_tasks_value),
+      .table_write            (table_write),
+      .table_write_beat       (table_write_beat),
+      .table_write_data       (table_write_data),
+      .boot_busy              (boot_busy),
+      .boot_done              (boot_done),
+      .boot_error             (boot_error),
+      .tasks_ended            (tasks_ended),
+      .boot_cycles            (boot_cycles),
+      .core_state             (core_state),
+      .task_state             (task_state),
+      .coord_value            (coord_value),
+      .event_boot_done        (event_boot_done),
+      .event_boot_error       (event_boot_error),
+      .event_tasks_ended      (event_tasks_ended),
+      .fetch_req_valid        (fetch_req_valid),
+      .fetch_req_ready        (1'b0),
+      .fetch_req_addr         (fetch_req_addr),
+      .fetch_req_len          (fetch_req_len),
+      .fetch_rsp_valid        (1'b0),
+      .fetch_rsp_rdata        ('0),
+      .fetch_rsp_err          (2'b00),
+      .fetch_rsp_last         (1'b0),
+      .dtcm_ready             ({NC{1'b1}}),
+      .core_running           (core_running),
+      .core_halted            (core_halted),
+      .core_exception         ({NC{1'b0}}),
+      .core_cause             ('0),
+      .core_start             (core_start),
+      .core_entry             (core_entry),
+      .core_halt_req          (core_halt_req),
+      .core_task_id           (core_task_id),
+      .xfer_direct_valid      (xfer_direct_valid),
+      .xfer_direct_ready      (xfer_direct_ready),
+      .xfer_direct_source     (xfer_direct_source),
+      .xfer_direct_destination(xfer_direct_destination),
+      .xfer_direct_length     (xfer_direct_length),
+      .xfer_event_done        (xfer_event_done),
+      .xfer_event_error       (xfer_event_error),
+      .selftest_start         (selftest_start),
+      .guard_start            (guard_start),
+      .selftest_done          (selftest_done),
+      .diag_done              (diag_done),
+      .guard_done             (guard_done),
+      .guard_port_pass        (guard_port_pass),
+      .engine_start           (engine_start),
+      .engine_target          (engine_target),
+      .engine_length          (engine_length),
+      .engine_kat_start       (engine_kat_start),
+      .engine_busy            (engine_busy),
+      .engine_done            (engine_done),
+      .engine_error           (engine_error),
+      .engine_progress        (engine_progress),
+      .engine_kat_done        (engine_kat_done),
+      .engine_kat_pass        (engine_kat_pass),
+      .repair_progress        (repair_progress),
+      .repair_cfg             (repair_cfg),
+      .barrier_limit          (barrier_limit),
+      .watchdog_limit         (watchdog_limit),
+      .class_healthy          (class_healthy),
+      .fmap_empty             (fmap_empty),
+      .key_done               (key_done),
+      .repair_ctrl_selftest   (repair_ctrl_selftest),
+      .repair_ctrl_rebind     (repair_ctrl_rebind),
+      .rebind_length          (rebind_length),
+      .defect_flags           (defect_flags),
+      .repair_status          (repair_status),
+      .remap_write            (remap_write),
+      .remap_task             (remap_task),
+      .remap_value            (remap_value),
+      .entry_write            (entry_write),
+      .entry_value            (entry_value),
+      .boot_running           (boot_running),
+      .rights_local           (rights_local),
+      .rights_own_ptcm        (rights_own_ptcm),
+      .rights_master          (rights_master),
+      .rights_host            (rights_host)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      $error("%0d: %s", cycle, message);
+    end
+  endtask
+
+  // behavioural cores, self-test units and guards
+  for (genvar k = 0; k < NC; k++) begin : g_core
+    int run_left;
+    int selftest_left;
+    int kat_left;
+    int guard_left;
+    int engine_left;
+    int xfer_left;
+    int engine_job;
+    int xfer_job;
+
+    always @(posedge clk) begin
+      selftest_done[k]    <= 1'b0;
+      engine_kat_done[k]  <= 1'b0;
+      guard_done[k]       <= 1'b0;
+      key_done[k]         <= 1'b0;
+      engine_done[k]      <= 1'b0;
+      engine_progress[k]  <= 1'b0;
+      xfer_event_done[k]  <= 1'b0;
+      xfer_event_error[k] <= 1'b0;
+      repair_progress[k]  <= 1'b0;
+      if (!rst_n) begin
+        core_running[k] <= 1'b0;
+        core_halted[k] <= 1'b1;
+        run_left <= 0;
+        selftest_left <= 0;
+        kat_left <= 0;
+        guard_left <= 0;
+        engine_left <= 0;
+        xfer_left <= 0;
+        diag_done[k] <= 1'b0;
+        engine_kat_pass[k] <= 1'b0;
+        guard_port_pass[k] <= 1'b0;
+        engine_busy[k] <= 1'b0;
+        engine_error[k] <= 1'b0;
+      end else begin
+        // core runs its task for a while and halts
+        if (core_start[k]) begin
+          core_running[k] <= 1'b1;
+          core_halted[k] <= 1'b0;
+          run_left <= 60;
+          start_seen[k] <= cycle;
+          entry_seen[k] <= int'(core_entry[`PG_PC_W*k+:`PG_PC_W]);
+        end else if (core_running[k] && (run_left == 1 || core_halt_req[k])) begin
+          core_running[k] <= 1'b0;
+          core_halted[k] <= 1'b1;
+          run_left <= 0;
+        end else if (run_left > 0) begin
+          run_left <= run_left - 1;
+        end
+
+        if (selftest_start[k]) begin
+          selftest_count[k]++;
+          diag_done[k]  <= 1'b0;
+          selftest_left <= selftest_hang[k] ? -1 : selftest_cycles[k];
+        end else if (selftest_left == 1) begin
+          selftest_done[k] <= 1'b1;
+          diag_done[k] <= diag_ok[k];
+          selftest_left <= 0;
+        end else if (selftest_left > 1) begin
+          selftest_left <= selftest_left - 1;
+        end
+
+        if (engine_kat_start[k]) begin
+          kat_count[k]++;
+          kat_left <= 7;
+        end else if (kat_left == 1) begin
+          engine_kat_done[k] <= 1'b1;
+          engine_kat_pass[k] <= kat_ok[k];
+          kat_left <= 0;
+        end else if (kat_left > 1) begin
+          kat_left <= kat_left - 1;
+        end
+
+        if (guard_start[k]) begin
+          guard_count[k]++;
+          guard_left <= 12;
+        end else if (guard_left > 0) begin
+          if (guard_left == 3 && port_ok[k]) key_done[k] <= 1'b1;
+          if (guard_left == 1) begin
+            guard_done[k] <= 1'b1;
+            guard_port_pass[k] <= port_ok[k];
+          end
+          guard_left <= guard_left - 1;
+        end
+
+        // engine runs one bundle per two cycles
+        if (engine_start[k]) begin
+          rebind_t job;
+          job.initiator = k;
+          job.target = int'(engine_target[3*k+:3]);
+          job.length = int'(engine_length[11*k+:11]);
+          job.start = cycle;
+          job.finish = -1;
+          rebinds.push_back(job);
+          engine_job <= rebinds.size() - 1;
+          engine_busy[k] <= 1'b1;
+          engine_error[k] <= 1'b0;
+          engine_left <= engine_stall[k] ? -1 : 2 * job.length + 4;
+        end else if (engine_left == 1) begin
+          engine_busy[k] <= 1'b0;
+          engine_left <= 0;
+          if (engine_fail[k]) begin
+            engine_error[k] <= 1'b1;
+            engine_fail[k] = 1'b0;
+          end
+          engine_done[k] <= 1'b1;
+          rebinds[engine_job].finish = cycle;
+        end else if (engine_left > 1) begin
+          engine_left <= engine_left - 1;
+          engine_progress[k] <= engine_left[0];
+        end
+
+        // transfer controller, a beat of progress every cycle
+        if (xfer_direct_valid[k] && xfer_direct_ready[k]) begin
+          transfer_t move;
+          move.initiator = k;
+          move.source = xfer_direct_source[32*k+:32];
+          move.destination = xfer_direct_destination[32*k+:32];
+          move.length = xfer_direct_length[32*k+:32];
+          move.start = cycle;
+          move.finish = -1;
+          move.error = 1'b0;
+          transfers.push_back(move);
+          xfer_job  <= transfers.size() - 1;
+          xfer_left <= (stall_xfer_core == k) ? -1 : int'(move.length >> 4) + 3;
+        end else if (xfer_left == 1) begin
+          xfer_left <= 0;
+          transfers[xfer_job].finish = cycle;
+          if (error_armed && transfers[xfer_job].source == error_source) begin
+            xfer_event_error[k] <= 1'b1;
+            transfers[xfer_job].error = 1'b1;
+            if (error_once) error_armed = 1'b0;
+          end else begin
+            xfer_event_done[k] <= 1'b1;
+          end
+        end else if (xfer_left > 1) begin
+          xfer_left <= xfer_left - 1;
+          repair_progress[k] <= 1'b1;
+        end
+      end
+    end
+
+    assign xfer_direct_ready[k] = rst_n && (xfer_left == 0) && !xfer_event_done[k] && !xfer_event_error[k];
+
+    always @(posedge clk) begin
+      if (rst_n && guard_done[k] && guard_port_pass[k] && engine_kat_pass[k])
+        guard_pass_at[k] <= cycle;
+      if (rst_n && task_state[5*k+:3] == 3'd3) saw_progress_rebound[k] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !master_was_valid && coord_value[3])
+      $display("%0d: master %0d elected", cycle, coord_value[2:0]);
+    if (rst_n && master_was_valid && !coord_value[3])
+      $display("%0d: master %0d lost its role", cycle, coord_value[2:0]);
+    master_was_valid <= rst_n && coord_value[3];
+    if (rst_n && remap_write) begin
+      remap_t entry;
+      entry.task_id = int'(remap_task);
+      entry.core = int'(remap_value);
+      entry.at = cycle;
+      remaps.push_back(entry);
+    end
+  end
+
+  // scenario set-up
+  function automatic void task_entry(int task_id, logic [3:0] required, int prog_len);
+    task_words[256*task_id+32*0+:32] = ProgBase + 32'h1_0000 * task_id;
+    task_words[256*task_id+32*1+:32] = prog_len;
+    task_words[256*task_id+32*2+:32] = DataBase + 32'h1000 * task_id;
+    task_words[256*task_id+32*3+:32] = 32'd64;
+    task_words[256*task_id+32*4+:32] = DataDst;
+    task_words[256*task_id+32*5+:32] = 32'd2 + task_id;
+    task_words[256*task_id+32*6+:32] = {28'd0, required};
+    task_words[256*task_id+32*7+:32] = 32'd0;
+  endfunction
+
+  task automatic reset_scenario(int tasks);
+    rst_n = 1'b0;
+    boot_request = 1'b0;
+    core_start_request = '0;
+    core_halt_request = '0;
+    core_entry_value = '0;
+    num_tasks = 4'(tasks);
+    task_words = '0;
+    remap_core = {3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+    repair_cfg = 2'b11;
+    barrier_limit = 32'h0002_0000;
+    watchdog_limit = 32'h0000_4000;
+    class_healthy = {NC{4'hF}};
+    fmap_empty = '1;
+    repair_ctrl_selftest = '0;
+    repair_ctrl_rebind = '0;
+    rebind_length = '0;
+    error_source = '0;
+    error_once = 1'b0;
+    error_armed = 1'b0;
+    stall_xfer_core = -1;
+    transfers.delete();
+    rebinds.delete();
+    remaps.delete();
+    for (int k = 0; k < NC; k++) begin
+      selftest_cycles[k] = 200 + 13 * k;
+      selftest_hang[k] = 1'b0;
+      diag_ok[k] = 1'b1;
+      kat_ok[k] = 1'b1;
+      port_ok[k] = 1'b1;
+      engine_stall[k] = 1'b0;
+      engine_fail[k] = 1'b0;
+      entry_seen[k] = -1;
+      start_seen[k] = -1;
+      selftest_count[k] = 0;
+      kat_count[k] = 0;
+      guard_count[k] = 0;
+      guard_pass_at[k] = -1;
+      saw_progress_rebound[k] = 1'b0;
+    end
+    for (int t = 0; t < tasks; t++) task_entry(t, 4'b1001, 16 + t);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic boot(output bit finished);
+    longint limit;
+    @(posedge clk);
+    boot_request <= 1'b1;
+    @(posedge clk);
+    boot_request <= 1'b0;
+    limit = cycle + TimeLimit;
+    finished = 1'b0;
+    while (cycle < limit) begin
+      @(posedge clk);
+      if (boot_done && !boot_busy) begin
+        finished = 1'b1;
+        break;
+      end
+    end
+    check(finished, "boot did not end within the cycle limit");
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic int state_of(int k);
+    return int'(core_state[4*k+:4]);
+  endfunction
+
+  function automatic int progress_of(int t);
+    return int'(task_state[5*t+:3]);
+  endfunction
+
+  function automatic bit unassigned(int t);
+    return task_state[5*t+4];
+  endfunction
+
+  function automatic logic [31:0] ptcm(int k);
+    return `PG_ADDR_PTCM_BASE | (k << 20);
+  endfunction
+
+  function automatic logic [31:0] dtcm(int k);
+    return `PG_ADDR_DTCM_BASE | (k << 20) | DataDst;
+  endfunction
+
+  // index of the successful move of task t's program into core k by initiator i, or -1
+  function automatic int find_move(int initiator, int task_id, int k, bit is_program);
+    for (int i = 0; i < transfers.size(); i++) begin
+      if (transfers[i].initiator == initiator && !transfers[i].error && transfers[i].finish >= 0 &&
+          transfers[i].source == (is_program ? ProgBase + 32'h1_0000 * task_id : DataBase + 32'h1000 * task_id) &&
+          transfers[i].destination == (is_program ? ptcm(
+              k
+          ) : dtcm(
+              k
+          )))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_rebind(int initiator, int k);
+    for (int i = 0; i < rebinds.size(); i++)
+    if (rebinds[i].initiator == initiator && rebinds[i].target == k && rebinds[i].finish >= 0)
+      return i;
+    return -1;
+  endfunction
+
+  function automatic int find_remap(int task_id);
+    for (int i = 0; i < remaps.size(); i++) if (remaps[i].task_id == task_id) return i;
+    return -1;
+  endfunction
+
+  task automatic expect_running(int k, int task_id);
+    check(state_of(k) inside {`PG_ST_RUNNING, `PG_ST_HALTED}, $sformatf(
+          "core %0d state %0d, expected running or halted", k, state_of(k)));
+    check(entry_seen[k] == 2 + task_id, $sformatf(
+          "core %0d started at %0d, expected entry %0d of task %0d",
+          k,
+          entry_seen[k],
+          2 + task_id,
+          task_id
+          ));
+    check(progress_of(task_id) == 4 && !unassigned(task_id), $sformatf(
+          "TASK_STATE_%0d progress %0d unassigned %0d, expected released",
+          task_id,
+          progress_of(
+              task_id
+          ),
+          unassigned(
+              task_id
+          )
+          ));
+  endtask
+
+  task automatic expect_coord(bit valid, int master, int elections, int spares);
+    check(coord_value[3] == valid, $sformatf(
+          "COORD.MASTER_VALID %0d, expected %0d", coord_value[3], valid));
+    if (valid)
+      check(coord_value[2:0] == master, $sformatf(
+            "COORD.MASTER %0d, expected %0d", coord_value[2:0], master));
+    check(coord_value[15:12] == elections, $sformatf(
+          "COORD.ELECTIONS %0d, expected %0d", coord_value[15:12], elections));
+    check(coord_value[11:8] == spares, $sformatf(
+          "COORD.SPARES %0d, expected %0d", coord_value[11:8], spares));
+    check(coord_value[6:4] == `PG_PHASE_RELEASED, $sformatf(
+          "COORD.PHASE %0d, expected released", coord_value[6:4]));
+  endtask
+
+  // every core loads its own task and no master is needed
+  task automatic scenario_healthy();
+    bit ok;
+    $display("scenario: fault-free boot, one task per core");
+    reset_scenario(NC);
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    for (int k = 0; k < NC; k++) begin
+      expect_running(k, k);
+      check(selftest_count[k] == 1 && kat_count[k] == 1 && guard_count[k] == 1, $sformatf(
+            "core %0d: self-test %0d, check %0d, guard %0d runs, expected one each",
+            k,
+            selftest_count[k],
+            kat_count[k],
+            guard_count[k]
+            ));
+      check(find_move(k, k, k, 1) >= 0 && find_move(k, k, k, 0) >= 0, $sformatf(
+            "core %0d did not load its own images", k));
+      check(transfers[find_move(k, k, k, 1)].start > guard_pass_at[k], $sformatf(
+            "core %0d loaded before its guard passed", k));
+      check(defect_flags[4*k+:4] == 4'hF, $sformatf(
+            "core %0d DEFECT flags 0x%h, expected 0xF", k, defect_flags[4*k+:4]));
+    end
+    check(rebinds.size() == 0, "the engine ran with an empty fault map");
+    check(remaps.size() == 0, "REMAP written without task rebinding");
+    expect_coord(0, 0, 0, 0);
+  endtask
+
+  // SELFTEST clear keeps the map and sets DIAG_DONE at once, REBIND runs the own engine
+  task automatic scenario_rebind_no_selftest();
+    bit ok;
+    int index;
+    $display("scenario: REPAIR_CFG.SELFTEST clear, core 1 rebinds its program");
+    reset_scenario(NC);
+    repair_cfg = 2'b10;
+    fmap_empty[1] = 1'b0;
+    boot(ok);
+    if (!ok) return;
+    for (int k = 0; k < NC; k++) begin
+      check(selftest_count[k] == 0, $sformatf("core %0d ran self-test with SELFTEST clear", k));
+      check(defect_flags[4*k] == 1'b1, $sformatf("core %0d DIAG_DONE clear", k));
+      expect_running(k, k);
+    end
+    index = find_rebind(1, 1);
+    check(index >= 0 && rebinds.size() == 1, "core 1 did not rebind its own program once");
+    if (index >= 0) begin
+      check(rebinds[index].length == 17, $sformatf(
+            "rebind length %0d, expected PROG_LEN 17", rebinds[index].length));
+      check(rebinds[index].start > transfers[find_move(1, 1, 1, 0)].finish,
+            "rebind started before the data load ended");
+    end
+    check(saw_progress_rebound[1], "TASK_STATE_1 never showed the rebound step");
+    expect_coord(0, 0, 0, 0);
+  endtask
+
+  // the only multiplier of core 0 is faulty: its task moves to the spare core (DR-8)
+  task automatic scenario_spare(bit master_error);
+    bit ok;
+    int program_move;
+    int rebind;
+    int remap;
+    $display("scenario: missing MAC on core 0, task rebinding to the spare%s",
+             master_error ? ", first master's transfer fails" : "");
+    reset_scenario(NC - 1);
+    task_entry(0, 4'b1101, 20);
+    class_healthy[3:0] = 4'b1011;
+    fmap_empty[NC-1]   = 1'b0;
+    if (master_error) begin
+      error_source = ProgBase;
+      error_once   = 1'b1;
+      error_armed  = 1'b1;
+    end
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    check(state_of(0) == `PG_ST_REPAIR_FAILED, $sformatf(
+          "core 0 state %0d, expected self-repair failed", state_of(0)));
+    check(start_seen[0] < 0, "core 0 was started");
+    for (int k = 1; k < NC - 1; k++) expect_running(k, k);
+    expect_running(NC - 1, 0);
+    program_move = find_move(master_error ? 2 : 1, 0, NC - 1, 1);
+    rebind = find_rebind(master_error ? 2 : 1, NC - 1);
+    remap = find_remap(0);
+    check(program_move >= 0, "the master did not load task 0 into the spare");
+    check(rebind >= 0, "the master did not rebind task 0 for the spare");
+    check(remap >= 0 && remaps.size() == 1 && remaps[remap].core == NC - 1,
+          "REMAP_0 not written once with the spare core");
+    if (program_move >= 0 && rebind >= 0 && remap >= 0)
+      check(
+          remaps[remap].at > rebinds[rebind].finish && rebinds[rebind].start > transfers[program_move].finish,
+          "REMAP_0 written before the reload and rebind ended");
+    expect_coord(1, master_error ? 2 : 1, master_error ? 2 : 1, 1);
+  endtask
+
+  // no spare: core 0 swaps tasks with core 1
+  task automatic scenario_swap();
+    bit ok;
+    int first;
+    int second;
+    $display("scenario: missing MAC on core 0, swap with core 1");
+    reset_scenario(NC);
+    task_entry(0, 4'b1101, 20);
+    class_healthy[3:0] = 4'b1011;
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    expect_running(1, 0);
+    expect_running(0, 1);
+    for (int k = 2; k < NC; k++) expect_running(k, k);
+    check(find_move(1, 0, 1, 1) >= 0 && find_move(1, 1, 0, 1) >= 0,
+          "the master did not reload both tasks");
+    first  = find_remap(0);
+    second = find_remap(1);
+    check(first >= 0 && second >= 0 && remaps[first].core == 1 && remaps[second].core == 0,
+          "REMAP_0 and REMAP_1 not swapped");
+    if (first >= 0 && find_move(1, 1, 0, 0) >= 0)
+      check(remaps[first].at > transfers[find_move(1, 1, 0, 0)].finish,
+            "REMAP written before both reloads ended");
+    expect_coord(1, 1, 1, 0);
+  endtask
+
+  // a guard-declined core is loaded and rebound by the master (DR-10)
+  task automatic scenario_foreign();
+    bit ok;
+    int rebind;
+    $display("scenario: known-answer check of core 2 fails, foreign repair");
+    reset_scenario(NC);
+    kat_ok[2] = 1'b0;
+    fmap_empty[2] = 1'b0;
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    for (int k = 0; k < NC; k++) expect_running(k, k);
+    check(defect_flags[11:8] == 4'b0101, $sformatf(
+          "core 2 DEFECT flags 0x%h, expected DIAG_DONE and PORT_PASS", defect_flags[11:8]));
+    check(find_move(2, 2, 2, 1) < 0, "core 2 loaded its own task after its guard declined");
+    check(find_move(0, 2, 2, 1) >= 0 && find_move(0, 2, 2, 0) >= 0,
+          "master 0 did not load core 2's images");
+    rebind = find_rebind(0, 2);
+    check(rebind >= 0, "master 0 did not rebind core 2's program with the engine");
+    check(remaps.size() == 0, "REMAP written for foreign repair");
+    expect_coord(1, 0, 1, 0);
+  endtask
+
+  // a master whose engine stalls is replaced after WATCHDOG_LIMIT (DR-9)
+  task automatic scenario_watchdog();
+    bit ok;
+    $display("scenario: stalled engine of the master, watchdog and re-election");
+    reset_scenario(NC - 1);
+    task_entry(0, 4'b1101, 20);
+    class_healthy[3:0] = 4'b1011;
+    fmap_empty[NC-1] = 1'b0;
+    engine_stall[1] = 1'b1;
+    watchdog_limit = 32'd300;
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    expect_running(NC - 1, 0);
+    check(find_rebind(2, NC - 1) >= 0, "the second master did not rebind task 0");
+    check(find_move(2, 0, NC - 1, 1) >= 0,
+          "the second master did not reload the program from the external image");
+    check(remaps.size() == 1, $sformatf("%0d REMAP writes, expected one", remaps.size()));
+    expect_coord(1, 2, 2, 1);
+  endtask
+
+  // a failed local load is rebound to the spare (axi_err with an error that answers once)
+  task automatic scenario_load_error();
+    bit ok;
+    $display("scenario: local program load of core 0 fails once");
+    reset_scenario(NC - 1);
+    error_source = ProgBase;
+    error_once   = 1'b1;
+    error_armed  = 1'b1;
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    check(state_of(0) == `PG_ST_REPAIR_FAILED, "core 0 not self-repair failed");
+    expect_running(NC - 1, 0);
+    check(find_remap(0) >= 0 && remaps[find_remap(0)].core == NC - 1, "REMAP_0 not the spare core");
+    check(rebinds.size() == 0, "the engine ran with empty fault maps");
+  endtask
+
+  // self-test that never ends and a diagnosis without DIAG_DONE (R2-3)
+  task automatic scenario_barrier();
+    bit ok;
+    $display("scenario: core 3 self-test hangs, core 1 ends without DIAG_DONE");
+    reset_scenario(NC - 1);
+    selftest_hang[NC-1] = 1'b1;
+    diag_ok[1] = 1'b0;
+    barrier_limit = 32'd3000;
+    boot(ok);
+    if (!ok) return;
+    check(boot_cycles >= 3000, $sformatf(
+          "BOOT_CYCLES %0d, barrier ended before BARRIER_LIMIT", boot_cycles));
+    check(state_of(NC - 1) == `PG_ST_REPAIR_FAILED,
+          "the core that never reported is not self-repair failed");
+    check(state_of(1) == `PG_ST_REPAIR_FAILED,
+          "the core without DIAG_DONE is not self-repair failed");
+    check(start_seen[1] < 0 && start_seen[NC-1] < 0, "a failed core was started");
+    check(guard_count[1] == 0, "the guard ran without DIAG_DONE");
+    check(unassigned(1), "task 1 has no host but is not unassigned");
+    check(boot_error, "STATUS.ERROR clear with an unassigned task");
+    check(find_remap(1) < 0, "task 1 remapped onto a core without DIAG_DONE");
+    for (int k = 0; k < NC - 1; k++) if (k != 1) expect_running(k, k);
+  endtask
+
+  // every guard declines: no candidate, tasks unassigned, boot ends (R2-6)
+  task automatic scenario_no_candidate();
+    bit ok;
+    $display("scenario: every guard declines");
+    reset_scenario(2);
+    for (int k = 0; k < NC; k++) port_ok[k] = 1'b0;
+    boot(ok);
+    if (!ok) return;
+    check(boot_error, "STATUS.ERROR clear");
+    check(unassigned(0) && unassigned(1), "tasks 0 and 1 not unassigned");
+    for (int k = 0; k < NC; k++) check(start_seen[k] < 0, $sformatf("core %0d started", k));
+    check(transfers.size() == 0, "a transfer ran without a passed guard");
+    expect_coord(0, 0, 0, NC);
+  endtask
+
+  // host self-test and rebind outside boot
+  task automatic scenario_host();
+    bit ok;
+    $display("scenario: REPAIR_CTRL self-test and rebind");
+    reset_scenario(0);
+    @(posedge clk);
+    repair_ctrl_selftest[2] <= 1'b1;
+    @(posedge clk);
+    repair_ctrl_selftest[2] <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(repair_status[11:8] == 4'b0001 && rights_local[2],
+          "REPAIR_STATUS not busy during the self-test");
+    repeat (400) @(posedge clk);
+    check(repair_status[11:8] == 4'b0010, $sformatf(
+          "REPAIR_STATUS 0x%h after self-test", repair_status[11:8]));
+    check(selftest_count[2] == 1 && !rights_local[2], "self-test not run once");
+    rebind_length[22+:11] <= 11'd30;
+    repair_ctrl_rebind[2] <= 1'b1;
+    @(posedge clk);
+    repair_ctrl_rebind[2] <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(rights_host[2], "rebind without the host's rights");
+    repeat (100) @(posedge clk);
+    check(repair_status[11:8] == 4'b0100, $sformatf(
+          "REPAIR_STATUS 0x%h after rebind", repair_status[11:8]));
+    check(rebinds.size() == 1 && rebinds[0].target == 2 && rebinds[0].length == 30,
+          "rebind not of core 2, 30 bundles");
+    engine_fail[2] = 1'b1;
+    repair_ctrl_rebind[2] <= 1'b1;
+    @(posedge clk);
+    repair_ctrl_rebind[2] <= 1'b0;
+    repeat (100) @(posedge clk);
+    check(repair_status[11:8] == 4'b1000, $sformatf(
+          "REPAIR_STATUS 0x%h after a failed rebind", repair_status[11:8]));
+    ok = 1'b1;
+  endtask
+
+  // a task beyond the limits is unassigned and its core idles
+  task automatic scenario_limits();
+    bit ok;
+    $display("scenario: task 1 crosses the defect record");
+    reset_scenario(2);
+    task_words[256+32*3+:32] = 32'hFF00;
+    boot(ok);
+    if (!ok) return;
+    check(boot_error && unassigned(1), "task 1 not unassigned with STATUS.ERROR");
+    check(state_of(1) == `PG_ST_IDLE, $sformatf("core 1 state %0d, expected idle", state_of(1)));
+    expect_running(0, 0);
+    check(find_move(1, 1, 1, 1) < 0, "core 1 loaded a task beyond the limits");
+  endtask
+
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    scenario_healthy();
+    scenario_rebind_no_selftest();
+    scenario_spare(1'b0);
+    scenario_spare(1'b1);
+    scenario_swap();
+    scenario_foreign();
+    scenario_watchdog();
+    scenario_load_error();
+    scenario_barrier();
+    scenario_no_candidate();
+    scenario_host();
+    scenario_limits();
+    if (errors == 0) $display("coord unit: PASS");
+    else $error("coord unit: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -244,7 +244,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      -
      - below
 
-In the current RTL REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, FW_ADDR, FW_INFO, IRQ_ROUTE, IRQ_PENDING and the REPAIR_k blocks read as zero and ignore writes, IRQ_STATUS bit 6 stays clear, and COORD never shows a master or an election.
+In the current RTL REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, FW_ADDR, FW_INFO, IRQ_ROUTE, IRQ_PENDING and the REPAIR_k blocks read as zero and ignore writes, and IRQ_STATUS bit 6 stays clear.
 
 Per-core registers, at ``0x400 + 64*k``:
 
@@ -337,7 +337,7 @@ Per-core registers, at ``0x400 + 64*k``:
      - 0
      - [0] uncorrectable seen, [1] bus error seen
 
-State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. The current RTL has no self-test, guard or router, so states 1 to 4 and 10 do not occur.
+State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. The current RTL has no router, so state 10 does not occur.
 
 START is accepted only while the core is halted (STATE bit 5) and is ignored otherwise. It starts the core at ENTRY and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not in a delay slot (:doc:`pipeline`). The bundles already issued complete, and the core then reports halted.
 
@@ -548,8 +548,6 @@ Boot starts in the first cycle after reset release when ``boot_auto`` is high, o
 The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle.
 
 Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer makes its core self-repair failed, and its task is rebound to another core. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. The boot that ends at once on a bad task table is described under Task table above.
-
-The current RTL runs the local phase without self-test, guard and rebinding, checks a task's required classes against the operator mix alone, and has neither election nor global phase. A task whose core fails its class check or its load is marked unassigned at release instead of being rebound.
 
 Interrupts
 ----------

@@ -3,7 +3,7 @@ Repair
 
 Repair works at two levels, following the thesis on hierarchical software-based repair of VLIW multicore systems (chapters 4 and 5). Inside a core, the fault-aware router in ID keeps operations away from faulty elements from cycle to cycle, and the program rebinding engine rewrites a program image once so that the router has nothing left to do. Across the cluster, the repair coordinator runs self-test and local repair on all cores, elects a repair master, and lets it repair the cores that could not repair themselves or move their tasks to other cores.
 
-This chapter specifies the target. The current RTL contains the boot coordinator's local phase (without self-test, guard and rebinding) and its release, and each section below states what of it is built.
+This chapter specifies the target. The current RTL contains the repair coordinator with all of its phases, and each section below states what of the other units is built.
 
 Capability rule
 ---------------
@@ -214,7 +214,7 @@ Repair coordinator
 
 The coordinator sequences boot and repair, keeps each core's state (thesis, table 5.1) and defect-table row, elects the repair master and counts the spare cores. The state codes are listed with the core's STATE register in :doc:`interface`. A task table gives each task its program and data images in external memory, entry bundle and required operator classes.
 
-Boot begins with every core halted and its DEFECT flags clear. It runs in four phases. The current RTL runs the local phase in part, a barrier that waits for every core, and the release, as the sections below state.
+Boot begins with every core halted and its DEFECT flags clear. It runs in four phases. The coordinator (``pg_coord``) runs one local-phase sequencer per core (``pg_coord_local``), all in parallel, and one sequencer for the election and the global phase (``pg_coord_global``).
 
 Local phase
 ~~~~~~~~~~~
@@ -231,7 +231,7 @@ Every core, with or without a task, runs these steps in parallel:
 
 The guard runs before the class check, so a core that lacks a class for its own task can still be the repair master.
 
-The current RTL runs steps 3, 4, 5 and 7. Step 4 takes the healthy classes from the operator mix alone, because there is no fault map, and a task whose entry breaks the limits of the task table is marked unassigned before step 4. Steps 1, 2 and 6 are not built.
+The coordinator starts the known-answer check and the guard's port check together once DIAG_DONE is set, and the core stays in state self-test done until both have answered. A core whose DIAG_DONE is clear after self-test is guard declined without either check. The second KEY word must have reached the register block by the cycle after the guard's answer. During rebinding the state stays loading. A task whose entry breaks the limits of the task table is marked unassigned before the local phase starts, so its core runs the local phase without a task.
 
 Barrier
 ~~~~~~~
@@ -240,7 +240,7 @@ The barrier ends when every core has reported, or BARRIER_LIMIT cycles after boo
 
 A task needs global work when its core is guard declined (foreign repair) or self-repair failed (task rebinding). When no task needs global work, boot goes straight to release.
 
-In the current RTL the barrier waits until every core has reported, without BARRIER_LIMIT, and boot then goes straight to release.
+BARRIER_LIMIT is compared with the cycle count that BOOT_CYCLES shows, so the table fetch counts towards it. A self-test, transfer or engine run that is still going when its core is stopped is not aborted. Its core no longer counts as reporting, and the firewall refuses its later privileged writes. Writes to data TCM words below 0xFF00 need no privilege, so a stopped transfer can still change them.
 
 Election
 ~~~~~~~~
@@ -249,7 +249,7 @@ The candidates are the cores with DEFECT.GUARD_PASS set that reported before the
 
 If there is no candidate, every task that needs global work is marked unassigned and boot ends with an error. A one-core cluster whose guard declined ends this way, with a report rather than a hang.
 
-The election is not in the current RTL.
+A master that lost the role is never elected again during the same boot. The election takes one cycle, and COORD.PHASE shows 2 during it.
 
 Global phase
 ~~~~~~~~~~~~
@@ -261,16 +261,16 @@ The master's transfer controller and engine do the work, and other cores stay ha
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 
-The global phase is not in the current RTL. A task whose core is self-repair failed is marked unassigned at release, and TASK_STATE never shows the rebound step.
+Each step loads the program image, then the data image, then rebinds the program when REPAIR_CFG.REBIND is set and the new core's fault map is not empty. A swap first moves the failed core's task to the partner and then the partner's task to the failed core, and writes both remap entries after the second rebinding, this task's entry first. A spare takes the task over and the failed core loses it. The new host leaves the global phase in state self-repair done. The watchdog counts only while the master's transfer controller or engine is expected to work, and restarts at every progress pulse (``repair_progress`` or ``engine_progress`` of the master).
 
 Release
 ~~~~~~~
 
 Each core with an assigned task has its ENTRY register loaded from its task's entry word, and all of them start at once, in state running. Cores without a task go to state idle, and failed cores stay halted. All repair privileges are withdrawn. BOOT_CYCLES holds the cycles from the start of boot, STATUS.DONE and IRQ_STATUS bit 0 are set, and if a task is unassigned so are STATUS.ERROR and IRQ_STATUS bit 1. Full boot repair of four cores with one fault each must finish within 200,000 cycles of reset release.
 
-The release is built as described, except that the current RTL starts each core at its task's entry bundle without writing it into the core's ENTRY register.
+A core in state guard declined without a task goes to state idle. COORD.SPARES counts every core with DIAG_DONE and no task after release, a failed core whose task was moved included.
 
 Repair outside boot
 ~~~~~~~~~~~~~~~~~~~
 
-The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS. Neither is possible in the current RTL, which has no repair registers.
+The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS. BUSY is set while a run lasts. At its end one of SELFTEST_DONE, REBIND_DONE and REBIND_ERROR is set, and all three are cleared when the next run starts. A self-test started this way also sets or clears DEFECT.DIAG_DONE.

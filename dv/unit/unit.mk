@@ -2,7 +2,7 @@
 
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
-UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 xbar-1 xbar-2 xbar8-1 coord-1
+UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
@@ -16,6 +16,12 @@ UNIT_TOP_xbar8 := pg_xbar_tb
 UNIT_ARGS_xbar8 := -G NUM_CORES=8
 UNIT_LIST_coord := dv/unit/coord/coord_unit.f
 UNIT_TOP_coord := coord_unit_tb
+UNIT_LIST_coord1 := $(UNIT_LIST_coord)
+UNIT_TOP_coord1 := coord_unit_tb
+UNIT_ARGS_coord1 := -G NC=1
+UNIT_LIST_coord8 := $(UNIT_LIST_coord)
+UNIT_TOP_coord8 := coord_unit_tb
+UNIT_ARGS_coord8 := -G NC=8
 
 unit_name = $(firstword $(subst -, ,$(1)))
 unit_seed = $(lastword $(subst -, ,$(1)))

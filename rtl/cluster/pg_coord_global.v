@@ -560,8 +560,10 @@ module pg_coord_global #(
       end
 
       // without a master, or without a host, the task is left unassigned
-      if (((state_reg == S_SCAN) && item_work && no_master_reg) ||
-          ((state_reg == S_CHOOSE) && (state_next != S_PROGRAM) && !master_lost)) begin
+      if ((state_reg == S_SCAN) && item_work && no_master_reg) begin
+        task_unassign_reg <= onehot(item_reg);
+      end
+      if ((state_reg == S_CHOOSE) && (state_next != S_PROGRAM) && !master_lost) begin
         task_unassign_reg <= onehot(item_reg);
         drop_core_reg     <= onehot(item_core);
       end

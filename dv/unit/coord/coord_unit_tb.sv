@@ -1,12 +1,14 @@
 `include "pg_defs.vh"
 
-module coord_unit_tb;
+module coord_unit_tb #(
+    parameter int NC = 4
+);
 
-  localparam int NC = 4;
   localparam int TimeLimit = 400000;
   localparam logic [31:0] ProgBase = 32'h4000_0000;
   localparam logic [31:0] DataBase = 32'h4100_0000;
   localparam logic [31:0] DataDst = 32'h0000_0100;
+  localparam int RebindCore = (NC > 1) ? 1 : 0;
 
   typedef struct {
     int initiator;
@@ -620,7 +622,7 @@ module coord_unit_tb;
     $display("scenario: REPAIR_CFG.SELFTEST clear, core 1 rebinds its program");
     reset_scenario(NC);
     repair_cfg = 2'b10;
-    fmap_empty[1] = 1'b0;
+    fmap_empty[RebindCore] = 1'b0;
     boot(ok);
     if (!ok) return;
     for (int k = 0; k < NC; k++) begin
@@ -628,15 +630,15 @@ module coord_unit_tb;
       check(defect_flags[4*k] == 1'b1, $sformatf("core %0d DIAG_DONE clear", k));
       expect_running(k, k);
     end
-    index = find_rebind(1, 1);
-    check(index >= 0 && rebinds.size() == 1, "core 1 did not rebind its own program once");
+    index = find_rebind(RebindCore, RebindCore);
+    check(index >= 0 && rebinds.size() == 1, "the core did not rebind its own program once");
     if (index >= 0) begin
-      check(rebinds[index].length == 17, $sformatf(
-            "rebind length %0d, expected PROG_LEN 17", rebinds[index].length));
-      check(rebinds[index].start > transfers[find_move(1, 1, 1, 0)].finish,
-            "rebind started before the data load ended");
+      check(rebinds[index].length == 16 + RebindCore, $sformatf(
+            "rebind length %0d, expected PROG_LEN %0d", rebinds[index].length, 16 + RebindCore));
+      check(rebinds[index].start > transfers[find_move(RebindCore, RebindCore, RebindCore, 0
+            )].finish, "rebind started before the data load ended");
     end
-    check(saw_progress_rebound[1], "TASK_STATE_1 never showed the rebound step");
+    check(saw_progress_rebound[RebindCore], "TASK_STATE never showed the rebound step");
     expect_coord(0, 0, 0, 0);
   endtask
 
@@ -857,21 +859,57 @@ module coord_unit_tb;
     check(find_move(1, 1, 1, 1) < 0, "core 1 loaded a task beyond the limits");
   endtask
 
+  // a one-core cluster whose guard declines ends boot with a report (R2-6)
+  task automatic scenario_single_declined();
+    bit ok;
+    $display("scenario: the only core's guard declines");
+    reset_scenario(1);
+    kat_ok[0] = 1'b0;
+    boot(ok);
+    if (!ok) return;
+    check(boot_error && unassigned(0), "task 0 not unassigned with STATUS.ERROR");
+    check(state_of(0) == `PG_ST_GUARD_DECLINED, $sformatf(
+          "core 0 state %0d, expected guard declined", state_of(0)));
+    check(start_seen[0] < 0 && transfers.size() == 0, "core 0 loaded or started");
+    expect_coord(0, 0, 0, 1);
+  endtask
+
+  // the only core lacks a class: it is master but finds no host
+  task automatic scenario_single_failed();
+    bit ok;
+    $display("scenario: the only core lacks the MAC class of its task");
+    reset_scenario(1);
+    task_entry(0, 4'b1101, 20);
+    class_healthy[3:0] = 4'b1011;
+    boot(ok);
+    if (!ok) return;
+    check(boot_error && unassigned(0), "task 0 not unassigned with STATUS.ERROR");
+    check(state_of(0) == `PG_ST_REPAIR_FAILED, $sformatf(
+          "core 0 state %0d, expected self-repair failed", state_of(0)));
+    check(remaps.size() == 0 && start_seen[0] < 0, "task 0 remapped or core 0 started");
+    expect_coord(1, 0, 1, 1);
+  endtask
+
   initial begin
     errors = 0;
     rst_n  = 1'b0;
     scenario_healthy();
     scenario_rebind_no_selftest();
-    scenario_spare(1'b0);
-    scenario_spare(1'b1);
-    scenario_swap();
-    scenario_foreign();
-    scenario_watchdog();
-    scenario_load_error();
-    scenario_barrier();
-    scenario_no_candidate();
-    scenario_host();
-    scenario_limits();
+    if (NC >= 3) begin
+      scenario_spare(1'b0);
+      scenario_spare(1'b1);
+      scenario_swap();
+      scenario_foreign();
+      scenario_watchdog();
+      scenario_load_error();
+      scenario_barrier();
+      scenario_no_candidate();
+      scenario_host();
+      scenario_limits();
+    end else begin
+      scenario_single_declined();
+      scenario_single_failed();
+    end
     if (errors == 0) $display("coord unit: PASS");
     else $error("coord unit: %0d errors", errors);
     $finish;

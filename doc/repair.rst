@@ -261,7 +261,7 @@ The master's transfer controller and engine do the work, and other cores stay ha
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 
-Each step loads the program image, then the data image, then rebinds the program when REPAIR_CFG.REBIND is set and the new core's fault map is not empty. A swap first moves the failed core's task to the partner and then the partner's task to the failed core, and writes both remap entries after the second rebinding, this task's entry first. A spare takes the task over and the failed core loses it. The new host leaves the global phase in state self-repair done. The watchdog counts only while the master's transfer controller or engine is expected to work, and restarts at every progress pulse (``repair_progress`` or ``engine_progress`` of the master).
+Each step loads the program image, then the data image, then rebinds the program when REPAIR_CFG.REBIND is set and the new core's fault map is not empty. A swap first moves the failed core's task to the partner and then the partner's task to the failed core, and writes both remap entries after the second rebinding, this task's entry first. A spare takes the task over and the failed core loses it. The new host leaves the global phase in state self-repair done. A new master repeats an interrupted step with the hosts that its predecessor chose. If no master is left while a swap is unfinished, the partner's task is marked unassigned as well, because its image may be partly overwritten. The watchdog counts only while the master's transfer controller or engine is expected to work, and restarts at every progress pulse (``repair_progress`` or ``engine_progress`` of the master).
 
 Release
 ~~~~~~~

@@ -105,6 +105,7 @@ module pg_coord_global #(
   reg     [    IDX_W-1:0] job_core_reg;
   reg     [    IDX_W-1:0] other_task_reg;
   reg                     second_reg;
+  reg                     redo_reg;
   reg     [NUM_CORES-1:0] spare_reg;
   reg     [NUM_CORES-1:0] deposed_reg;
   reg     [NUM_CORES-1:0] partner_reg;
@@ -328,7 +329,7 @@ module pg_coord_global #(
         end
         S_SCAN: begin
           if (item_work && !no_master_reg) begin
-            state_next = pass_reg ? S_HOST : S_FOREIGN;
+            state_next = !pass_reg ? S_FOREIGN : redo_reg ? S_CHOOSE : S_HOST;
           end else if (last_item && pass_reg) begin
             state_next = S_FINISH;
           end
@@ -425,6 +426,7 @@ module pg_coord_global #(
       job_core_reg      <= {IDX_W{1'b0}};
       other_task_reg    <= {IDX_W{1'b0}};
       second_reg        <= 1'b0;
+      redo_reg          <= 1'b0;
       spare_reg         <= {NUM_CORES{1'b0}};
       partner_reg       <= {NUM_CORES{1'b0}};
       deposed_reg       <= {NUM_CORES{1'b0}};
@@ -444,9 +446,11 @@ module pg_coord_global #(
         deposed_reg      <= {NUM_CORES{1'b0}};
       end
 
+      // the next master repeats the interrupted item with the same hosts, so a half-moved swap is redone
       if (master_lost) begin
         master_valid_reg <= 1'b0;
         deposed_reg      <= deposed_reg | onehot(master_reg);
+        redo_reg         <= 1'b1;
       end else if (state_reg == S_ELECT) begin
         master_valid_reg <= elect_found;
         no_master_reg    <= !elect_found;
@@ -470,6 +474,10 @@ module pg_coord_global #(
       end
 
       // a foreign core whose classes fail gets its task moved in the second pass
+      if ((state_reg == S_FOREIGN) || (state_reg == S_CHOOSE) || ((state_reg == S_SCAN) && no_master_reg)) begin
+        redo_reg <= 1'b0;
+      end
+
       if ((state_reg == S_FOREIGN) && item_classes_ok) begin
         kind_reg     <= K_FOREIGN;
         job_task_reg <= item_reg;
@@ -560,8 +568,13 @@ module pg_coord_global #(
       end
 
       // without a master, or without a host, the task is left unassigned
+      // a swap cut short leaves the partner's image torn, so its task goes too
       if ((state_reg == S_SCAN) && item_work && no_master_reg) begin
         task_unassign_reg <= onehot(item_reg);
+        if (redo_reg && (kind_reg == K_SWAP)) begin
+          task_unassign_reg <= onehot(item_reg) | onehot(other_task_reg);
+          drop_core_reg     <= onehot(partner_pick);
+        end
       end
       if ((state_reg == S_CHOOSE) && (state_next != S_PROGRAM) && !master_lost) begin
         task_unassign_reg <= onehot(item_reg);

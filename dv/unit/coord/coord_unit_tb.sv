@@ -708,6 +708,46 @@ module coord_unit_tb #(
     expect_coord(1, 1, 1, 0);
   endtask
 
+  // the master's engine fails on the second move of a swap: the next master redoes both moves (DR-9)
+  task automatic scenario_swap_redo(bit exhaust);
+    bit ok;
+    int first;
+    int second;
+    $display("scenario: swap cut short by %s",
+             exhaust ? "every master's engine failing" : "a failing engine");
+    reset_scenario(NC);
+    task_entry(0, 4'b1101, 20);
+    class_healthy[3:0] = 4'b1011;
+    fmap_empty[0] = 1'b0;
+    engine_fail[1] = 1'b1;
+    if (exhaust) for (int k = 0; k < NC; k++) engine_fail[k] = 1'b1;
+    boot(ok);
+    if (!ok) return;
+    for (int k = 2; k < NC; k++) expect_running(k, k);
+    if (exhaust) begin
+      check(boot_error && unassigned(0) && unassigned(1), "tasks 0 and 1 not both unassigned");
+      check(start_seen[0] < 0 && start_seen[1] < 0, "a core with a torn image was started");
+      check(remaps.size() == 0, "REMAP written without a finished swap");
+      expect_coord(0, 0, NC, 2);
+      return;
+    end
+    check(!boot_error, "STATUS.ERROR set");
+    expect_running(1, 0);
+    expect_running(0, 1);
+    check(find_move(2, 0, 1, 1) >= 0 && find_move(2, 1, 0, 1) >= 0,
+          "master 2 did not redo both moves");
+    check(find_rebind(2, 0) >= 0, "master 2 did not rebind the image moved to core 0");
+    first  = find_remap(0);
+    second = find_remap(1);
+    check(
+        remaps.size() == 2 && first >= 0 && second >= 0 && remaps[first].core == 1 && remaps[second].core == 0,
+        "REMAP_0 and REMAP_1 not written once each with the swap");
+    if (first >= 0 && find_rebind(2, 0) >= 0)
+      check(remaps[first].at > rebinds[find_rebind(2, 0)].finish,
+            "REMAP written before the last rebind ended");
+    expect_coord(1, 2, 2, 0);
+  endtask
+
   // a guard-declined core is loaded and rebound by the master (DR-10)
   task automatic scenario_foreign();
     bit ok;
@@ -899,6 +939,8 @@ module coord_unit_tb #(
       scenario_spare(1'b0);
       scenario_spare(1'b1);
       scenario_swap();
+      scenario_swap_redo(1'b0);
+      scenario_swap_redo(1'b1);
       scenario_foreign();
       scenario_watchdog();
       scenario_load_error();

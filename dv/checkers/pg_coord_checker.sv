@@ -18,6 +18,8 @@ module pg_coord_checker #(
     input logic [            NUM_CORES-1:0] rights_local,
     input logic [            NUM_CORES-1:0] rights_own_ptcm,
     input logic [            NUM_CORES-1:0] rights_master,
+    input logic [            NUM_CORES-1:0] rights_host,
+    input logic [          NUM_CORES*4-1:0] repair_status,
     input logic [            NUM_CORES-1:0] local_xfer_valid,
     input logic [            NUM_CORES-1:0] use_global,
     input logic [            NUM_CORES-1:0] xfer_direct_valid,
@@ -97,6 +99,10 @@ module pg_coord_checker #(
       (rebound[remap_value] || !repair_cfg[1] || fmap_empty[remap_value]))
   else $error("coordinator: REMAP written for core %0d before its reload and rebind", remap_value);
 
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(master_valid));
+  cover property (@(posedge clk) disable iff (!rst_n) global_revoke != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) remap_write);
+
   for (genvar k = 0; k < NUM_CORES; k++) begin : g_core
     assert property (@(posedge clk) disable iff (!rst_n) rights_master[k] |-> master_valid && (master == k))
     else $error("coordinator: core %0d has master privilege but is not the master", k);
@@ -107,6 +113,12 @@ module pg_coord_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) (rights_local[k] && boot_running) |->
         !(core_state[4*k+:4] inside {`PG_ST_REPAIR_DONE, `PG_ST_REPAIR_FAILED, `PG_ST_GUARD_DECLINED}))
     else $error("coordinator: core %0d keeps local-phase rights after its report", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n) rights_local[k] |-> boot_running || repair_status[4*k])
+    else $error("coordinator: core %0d has local-phase rights outside boot and host self-test", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n) rights_host[k] |-> !boot_running && repair_status[4*k])
+    else $error("coordinator: core %0d has the host's rights outside a host rebind", k);
 
     assert property (@(posedge clk) disable iff (!rst_n) rights_own_ptcm[k] |-> defect_flags[4*k+3])
     else $error("coordinator: core %0d has program TCM privilege without GUARD_PASS", k);
@@ -141,6 +153,8 @@ bind pg_coord pg_coord_checker #(
     .rights_local           (rights_local),
     .rights_own_ptcm        (rights_own_ptcm),
     .rights_master          (rights_master),
+    .rights_host            (rights_host),
+    .repair_status          (repair_status),
     .local_xfer_valid       (local_xfer_valid),
     .use_global             (use_global),
     .xfer_direct_valid      (xfer_direct_valid),

@@ -159,7 +159,9 @@ module pg_coord_local #(
   wire                   unused_bits;
 
   assign stopped = core_halted && !core_running;
-  assign host_start = core_start_request && !boot_busy && (state_reg != L_RUNNING) && (host_reg == H_IDLE);
+  // a core without diagnosis stays halted until a host self-test completes it
+  assign host_start = core_start_request && !boot_busy && (state_reg != L_RUNNING) && (host_reg == H_IDLE) &&
+      !no_host_reg;
   assign halted_now = seen_running_reg && stopped;
 
   // the engine's error level belongs to the previous run until the start has been taken
@@ -435,6 +437,8 @@ module pg_coord_local #(
       end
       if (barrier_cut && !diag_flag_reg) begin
         no_host_reg <= 1'b1;
+      end else if ((host_reg == H_SELFTEST) && selftest_done && diag_done) begin
+        no_host_reg <= 1'b0;
       end
     end
   end

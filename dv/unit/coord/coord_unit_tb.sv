@@ -831,6 +831,26 @@ module coord_unit_tb #(
     check(boot_error, "STATUS.ERROR clear with an unassigned task");
     check(find_remap(1) < 0, "task 1 remapped onto a core without DIAG_DONE");
     for (int k = 0; k < NC - 1; k++) if (k != 1) expect_running(k, k);
+
+    // the core without diagnosis ignores START until a host self-test completes it
+    core_entry_value[`PG_PC_W+:`PG_PC_W] <= 10'd7;
+    core_start_request[1] <= 1'b1;
+    @(posedge clk);
+    core_start_request[1] <= 1'b0;
+    repeat (4) @(posedge clk);
+    check(start_seen[1] < 0, "core 1 without DIAG_DONE started by the host");
+    diag_ok[1] = 1'b1;
+    repair_ctrl_selftest[1] <= 1'b1;
+    @(posedge clk);
+    repair_ctrl_selftest[1] <= 1'b0;
+    repeat (400) @(posedge clk);
+    check(defect_flags[4] == 1'b1, "host self-test did not set DIAG_DONE of core 1");
+    core_start_request[1] <= 1'b1;
+    @(posedge clk);
+    core_start_request[1] <= 1'b0;
+    repeat (4) @(posedge clk);
+    check(start_seen[1] >= 0 && entry_seen[1] == 7,
+          "core 1 not started at ENTRY after its self-test");
   endtask
 
   // every guard declines: no candidate, tasks unassigned, boot ends (R2-6)

@@ -244,7 +244,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      -
      - below
 
-In the current RTL REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, FW_ADDR, FW_INFO, IRQ_ROUTE, IRQ_PENDING and the REPAIR_k blocks read as zero and ignore writes, IRQ_STATUS bit 6 stays clear, and COORD never shows a master or an election.
+In the current RTL IRQ_ROUTE and IRQ_PENDING read as zero and ignore writes, and COORD never shows a master or an election.
 
 Per-core registers, at ``0x400 + 64*k``:
 
@@ -372,7 +372,7 @@ Transfer controller registers, at ``0x800 + 32*k``:
      - 0
      - address of the failing access
 
-Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`. These registers belong to the router, the engine, the self-test unit and the guard, none of which is in the current RTL, so the whole block reads as zero.
+Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`. The block stores the fault map, ROUTER and REBIND_LEN. The counters come from the router, the engine and the self-test unit, and DEFECT[11:8] and REPAIR_STATUS from the coordinator. Where one of these units is not in the current RTL, its fields read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +401,7 @@ Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP
      - DEFECT
      - RO
      - 0
-     - [0] ALU, [1] SHIFT, [2] MAC, [3] MEM class healthy (from the fault map and the mix), [8] DIAG_DONE, [9] KAT_PASS, [10] PORT_PASS, [11] GUARD_PASS
+     - [0] ALU, [1] SHIFT, [2] MAC, [3] MEM class healthy (from the fault map and the mix, read as zero while DIAG_DONE is clear), [8] DIAG_DONE, [9] KAT_PASS, [10] PORT_PASS, [11] GUARD_PASS
    * - 0x44
      - ROUTER
      - RW

@@ -231,6 +231,53 @@ module pg_cluster #(
   wire [         NUM_CORES*AW-1:0] xfer_direct_destination;
   wire [         NUM_CORES*32-1:0] xfer_direct_length;
 
+  // repair blocks, cores and coordinator
+  wire [        NUM_CORES*NUM_UNITS*3-1:0] fmap_op;
+  wire [        NUM_CORES*NUM_UNITS*2-1:0] fmap_mux;
+  wire [NUM_CORES*NUM_UNITS*NUM_UNITS*4-1:0] fmap_path;
+  wire [                    NUM_CORES-1:0] router_delay_only;
+  wire [                  NUM_CORES*4-1:0] class_healthy;
+  wire [                 NUM_CORES*32-1:0] perf_reroutes;
+  wire [                 NUM_CORES*32-1:0] perf_fallback;
+  wire [                 NUM_CORES*32-1:0] perf_fallback_unmarked;
+  wire [                    NUM_CORES-1:0] selftest_start;
+  wire [                    NUM_CORES-1:0] selftest_busy;
+  wire [                    NUM_CORES-1:0] selftest_done;
+  wire [                    NUM_CORES-1:0] diag_done;
+  wire [                 NUM_CORES*32-1:0] selftest_cycles;
+  wire [                    NUM_CORES-1:0] guard_start;
+  wire [                    NUM_CORES-1:0] guard_done;
+  wire [                    NUM_CORES-1:0] guard_port_pass;
+  wire [                 NUM_CORES*32-1:0] engine_marked;
+  wire [                 NUM_CORES*32-1:0] engine_cycles;
+  wire [                  NUM_CORES*4-1:0] defect_flags;
+  wire [                  NUM_CORES*4-1:0] repair_status;
+  wire [                    NUM_CORES-1:0] key_done;
+  wire [                    NUM_CORES-1:0] repair_ctrl_selftest;
+  wire [                    NUM_CORES-1:0] repair_ctrl_rebind;
+  wire [                 NUM_CORES*11-1:0] rebind_length;
+  wire [                              1:0] repair_cfg;
+  wire [                             31:0] barrier_limit;
+  wire [                             31:0] watchdog_limit;
+  wire [                    NUM_PORTS-1:0] fw_refused;
+  wire [                             31:0] fw_address;
+  wire [                              4:0] fw_initiator;
+
+  // self-test bus ports of the cores
+  wire [            NUM_CORES-1:0] test_req_valid;
+  wire [            NUM_CORES-1:0] test_req_ready;
+  wire [         NUM_CORES*AW-1:0] test_req_addr;
+  wire [            NUM_CORES-1:0] test_req_write;
+  wire [         NUM_CORES*LW-1:0] test_req_len;
+  wire [            NUM_CORES-1:0] test_req_last;
+  wire [         NUM_CORES*DW-1:0] test_req_wdata;
+  wire [         NUM_CORES*SW-1:0] test_req_wstrb;
+  wire [            NUM_CORES-1:0] test_rsp_valid;
+  wire [            NUM_CORES-1:0] test_rsp_ready;
+  wire [         NUM_CORES*DW-1:0] test_rsp_rdata;
+  wire [          NUM_CORES*2-1:0] test_rsp_err;
+  wire [            NUM_CORES-1:0] test_rsp_last;
+
   wire [            IRQ_LINES-1:0] irq_sync;
   wire                             debug_select;
   wire                             debug_capture;
@@ -273,6 +320,34 @@ module pg_cluster #(
           .ecc_uncorrectable(ecc_uncorrectable[gk]),
           .bus_error        (bus_error[gk]),
           .dtcm_ready       (dtcm_ready[gk]),
+          .fmap_op          (fmap_op[gk*NUM_UNITS*3+:NUM_UNITS*3]),
+          .fmap_mux         (fmap_mux[gk*NUM_UNITS*2+:NUM_UNITS*2]),
+          .fmap_path        (fmap_path[gk*NUM_UNITS*NUM_UNITS*4+:NUM_UNITS*NUM_UNITS*4]),
+          .router_delay_only(router_delay_only[gk]),
+          .perf_reroutes    (perf_reroutes[gk*32+:32]),
+          .perf_fallback    (perf_fallback[gk*32+:32]),
+          .perf_fallback_unmarked(perf_fallback_unmarked[gk*32+:32]),
+          .selftest_start   (selftest_start[gk]),
+          .selftest_busy    (selftest_busy[gk]),
+          .selftest_done    (selftest_done[gk]),
+          .diag_done        (diag_done[gk]),
+          .selftest_cycles  (selftest_cycles[gk*32+:32]),
+          .guard_start      (guard_start[gk]),
+          .guard_done       (guard_done[gk]),
+          .guard_port_pass  (guard_port_pass[gk]),
+          .m_test_req_valid (test_req_valid[gk]),
+          .m_test_req_ready (test_req_ready[gk]),
+          .m_test_req_addr  (test_req_addr[gk*AW+:AW]),
+          .m_test_req_write (test_req_write[gk]),
+          .m_test_req_len   (test_req_len[gk*LW+:LW]),
+          .m_test_req_last  (test_req_last[gk]),
+          .m_test_req_wdata (test_req_wdata[gk*DW+:DW]),
+          .m_test_req_wstrb (test_req_wstrb[gk*SW+:SW]),
+          .m_test_rsp_valid (test_rsp_valid[gk]),
+          .m_test_rsp_ready (test_rsp_ready[gk]),
+          .m_test_rsp_rdata (test_rsp_rdata[gk*DW+:DW]),
+          .m_test_rsp_err   (test_rsp_err[gk*2+:2]),
+          .m_test_rsp_last  (test_rsp_last[gk]),
           .m_rmt_req_valid  (init_req_valid[gk]),
           .m_rmt_req_ready  (init_req_ready[gk]),
           .m_rmt_req_addr   (init_req_addr[gk*AW+:AW]),
@@ -534,6 +609,7 @@ module pg_cluster #(
       .s_rsp_rdata       (tgt_rsp_rdata[PORT_REGS*DW+:DW]),
       .s_rsp_err         (tgt_rsp_err[PORT_REGS*2+:2]),
       .s_rsp_last        (tgt_rsp_last[PORT_REGS]),
+      .s_req_id          (tgt_req_id[PORT_REGS*IW+:IW]),
       .boot_table_addr   (boot_table_addr),
       .boot_request      (boot_request),
       .fetch_request     (fetch_request),
@@ -586,6 +662,29 @@ module pg_cluster #(
       .xfer_code         (xfer_code),
       .xfer_error_address(xfer_error_address),
       .xfer_event_error  (xfer_event_error),
+      .fmap_op           (fmap_op),
+      .fmap_mux          (fmap_mux),
+      .fmap_path         (fmap_path),
+      .router_delay_only (router_delay_only),
+      .class_healthy     (class_healthy),
+      .perf_reroutes     (perf_reroutes),
+      .perf_fallback     (perf_fallback),
+      .perf_fallback_unmarked(perf_fallback_unmarked),
+      .engine_marked     (engine_marked),
+      .engine_cycles     (engine_cycles),
+      .selftest_cycles   (selftest_cycles),
+      .defect_flags      (defect_flags),
+      .repair_status     (repair_status),
+      .key_done          (key_done),
+      .repair_ctrl_selftest(repair_ctrl_selftest),
+      .repair_ctrl_rebind(repair_ctrl_rebind),
+      .rebind_length     (rebind_length),
+      .repair_cfg        (repair_cfg),
+      .barrier_limit     (barrier_limit),
+      .watchdog_limit    (watchdog_limit),
+      .fw_refused        (fw_refused),
+      .fw_address        (fw_address),
+      .fw_initiator      (fw_initiator),
       .irq_host          (irq_host)
   );
 
@@ -648,6 +747,27 @@ module pg_cluster #(
       .xfer_event_error       (xfer_event_error)
   );
 
+  // Coordinator side of the repair hardware, held idle until the coordinator
+  // drives its repair ports: no self-test or guard start, clear DEFECT flags.
+  assign selftest_start = {NUM_CORES{1'b0}};
+  assign guard_start    = {NUM_CORES{1'b0}};
+  assign defect_flags   = {(NUM_CORES * 4) {1'b0}};
+  assign repair_status  = {(NUM_CORES * 4) {1'b0}};
+
+  // engines and repair ports are not joined yet: the self-test port waits
+  assign test_req_ready = {NUM_CORES{1'b0}};
+  assign test_rsp_valid = {NUM_CORES{1'b0}};
+  assign test_rsp_rdata = {(NUM_CORES * DW) {1'b0}};
+  assign test_rsp_err   = {(NUM_CORES * 2) {1'b0}};
+  assign test_rsp_last  = {NUM_CORES{1'b0}};
+  assign engine_marked  = {(NUM_CORES * 32) {1'b0}};
+  assign engine_cycles  = {(NUM_CORES * 32) {1'b0}};
+
+  // no firewall yet
+  assign fw_refused   = {NUM_PORTS{1'b0}};
+  assign fw_address   = 32'd0;
+  assign fw_initiator = 5'd0;
+
   // interrupt lines
   pg_sync #(
       .WIDTH(IRQ_LINES)
@@ -687,7 +807,27 @@ module pg_cluster #(
     init_rsp_err[PORT_DEBUG*2+:2],
     init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
-    tgt_req_id[PORT_REGS*IW+:IW]
+    class_healthy,
+    selftest_busy,
+    selftest_done,
+    diag_done,
+    guard_done,
+    guard_port_pass,
+    key_done,
+    repair_ctrl_selftest,
+    repair_ctrl_rebind,
+    rebind_length,
+    repair_cfg,
+    barrier_limit,
+    watchdog_limit,
+    test_req_valid,
+    test_req_addr,
+    test_req_write,
+    test_req_len,
+    test_req_last,
+    test_req_wdata,
+    test_req_wstrb,
+    test_rsp_ready
   };
 
 endmodule

@@ -5,6 +5,7 @@ module pg_regs #(
     parameter NUM_UNITS = 6,
     parameter NUM_REGS = 64,
     parameter IRQ_LINES = 16,
+    parameter NUM_INIT = 2 * NUM_CORES + 2,
     parameter [NUM_CORES*NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_CORES * NUM_UNITS{3'b001}}
 ) (
     input wire clk,
@@ -32,6 +33,7 @@ module pg_regs #(
     output wire [   `PG_BUS_DW-1:0] s_rsp_rdata,
     output wire [              1:0] s_rsp_err,
     output wire                     s_rsp_last,
+    input  wire [ `PG_AXI_ID_W-1:0] s_req_id,
 
     input wire [31:0] boot_table_addr,
 
@@ -89,12 +91,39 @@ module pg_regs #(
     input  wire [NUM_CORES*`PG_BUS_AW-1:0] xfer_error_address,
     input  wire [           NUM_CORES-1:0] xfer_event_error,
 
+    output wire [            NUM_CORES*NUM_UNITS*3-1:0] fmap_op,
+    output wire [            NUM_CORES*NUM_UNITS*2-1:0] fmap_mux,
+    output wire [NUM_CORES*NUM_UNITS*NUM_UNITS*4-1:0] fmap_path,
+    output wire [                        NUM_CORES-1:0] router_delay_only,
+    output wire [                      NUM_CORES*4-1:0] class_healthy,
+    input  wire [                     NUM_CORES*32-1:0] perf_reroutes,
+    input  wire [                     NUM_CORES*32-1:0] perf_fallback,
+    input  wire [                     NUM_CORES*32-1:0] perf_fallback_unmarked,
+    input  wire [                     NUM_CORES*32-1:0] engine_marked,
+    input  wire [                     NUM_CORES*32-1:0] engine_cycles,
+    input  wire [                     NUM_CORES*32-1:0] selftest_cycles,
+    input  wire [                      NUM_CORES*4-1:0] defect_flags,
+    input  wire [                      NUM_CORES*4-1:0] repair_status,
+    output wire [                        NUM_CORES-1:0] key_done,
+    output wire [                        NUM_CORES-1:0] repair_ctrl_selftest,
+    output wire [                        NUM_CORES-1:0] repair_ctrl_rebind,
+    output wire [                     NUM_CORES*11-1:0] rebind_length,
+    output wire [                                  1:0] repair_cfg,
+    output wire [                                 31:0] barrier_limit,
+    output wire [                                 31:0] watchdog_limit,
+
+    input wire [NUM_INIT-1:0] fw_refused,
+    input wire [        31:0] fw_address,
+    input wire [         4:0] fw_initiator,
+
     output wire irq_host
 );
 
   localparam BEAT_W = 12;
   localparam WORD_W = 32;
-  localparam IRQ_BITS = 6;
+  localparam IRQ_BITS = 7;
+  localparam ID_W = `PG_AXI_ID_W;
+  localparam [ID_W-1:0] HOST_ID = `PG_ID_HOST;
   localparam CORE_WORDS = 16;
   localparam TASK_WORDS = 8;
 
@@ -108,6 +137,7 @@ module pg_regs #(
   localparam IRQ_EXCEPTION = 3;
   localparam IRQ_ECC = 4;
   localparam IRQ_BUS = 5;
+  localparam IRQ_FIREWALL = 6;
 
   localparam [WORD_W-1:0] CONFIG_VALUE = {
     8'd0, IRQ_LINES[7:0], NUM_REGS[7:0], NUM_UNITS[3:0], NUM_CORES[3:0]
@@ -124,6 +154,7 @@ module pg_regs #(
   reg  [                 `PG_BUS_SW-1:0] access_wstrb_reg;
   reg  [                            3:0] access_count_reg;
   reg                                    access_last_reg;
+  reg  [                       ID_W-1:0] access_id_reg;
   reg                                    priority_bus_reg;
 
   wire                                   response_room;
@@ -181,6 +212,9 @@ module pg_regs #(
   wire [                           15:0] win_base_bits;
   wire                                   unused_inputs;
   wire [                   IRQ_BITS-1:0] irq_set;
+  wire [                 `PG_BUS_DW-1:0] repair_read_data;
+  wire [                     WORD_W-1:0] repair_cfg_word;
+  wire                                   fw_event;
 
   function [WORD_W-1:0] strobe_mask;
     input [3:0] strobe;
@@ -249,6 +283,7 @@ module pg_regs #(
       access_wstrb_reg <= {`PG_BUS_SW{1'b0}};
       access_count_reg <= 4'd0;
       access_last_reg  <= 1'b0;
+      access_id_reg    <= HOST_ID;
       priority_bus_reg <= 1'b0;
     end else if (access_load && grant_bus) begin
       access_valid_reg <= 1'b1;
@@ -259,6 +294,7 @@ module pg_regs #(
       access_wstrb_reg <= s_req_write ? s_req_wstrb : {`PG_BUS_SW{1'b0}};
       access_count_reg <= s_req_write ? 4'd0 : s_req_len;
       access_last_reg  <= s_req_last;
+      access_id_reg    <= s_req_id;
       priority_bus_reg <= 1'b0;
     end else if (access_load && grant_host) begin
       access_valid_reg <= 1'b1;
@@ -270,6 +306,7 @@ module pg_regs #(
           {`PG_BUS_SW{1'b0}};
       access_count_reg <= 4'd0;
       access_last_reg <= 1'b1;
+      access_id_reg <= HOST_ID;
       priority_bus_reg <= 1'b1;
     end else if (access_retire) begin
       access_valid_reg <= 1'b0;
@@ -293,9 +330,9 @@ module pg_regs #(
   };
   assign global_beat0 = {status_word, 32'd0, CONFIG_VALUE, `PG_ID_VALUE};
   assign global_beat1 = {
-    {28'd0, num_tasks_reg}, boot_table_reg, {26'd0, irq_enable_reg}, {26'd0, irq_status_reg}
+    {28'd0, num_tasks_reg}, boot_table_reg, {25'd0, irq_enable_reg}, {25'd0, irq_status_reg}
   };
-  assign global_beat2 = {{16'd0, coord_status}, 32'd0, boot_cycles, {win_base_reg, 16'd0}};
+  assign global_beat2 = {{16'd0, coord_status}, repair_cfg_word, boot_cycles, {win_base_reg, 16'd0}};
 
   genvar gk;
   genvar gw;
@@ -361,7 +398,7 @@ module pg_regs #(
 
   // read data by beat
   always @(*) begin
-    read_data = {`PG_BUS_DW{1'b0}};
+    read_data = repair_read_data;
     if (access_beat_reg == BEAT_GLOBAL0) begin
       read_data = global_beat0;
     end else if (access_beat_reg == BEAT_GLOBAL1) begin
@@ -485,6 +522,7 @@ module pg_regs #(
   assign irq_set[IRQ_EXCEPTION]   = |core_exception;
   assign irq_set[IRQ_ECC]         = |ecc_uncorrectable;
   assign irq_set[IRQ_BUS]         = (|bus_error) || (|xfer_event_error);
+  assign irq_set[IRQ_FIREWALL]    = fw_event;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -586,6 +624,50 @@ module pg_regs #(
       end
     end
   endgenerate
+
+  // repair blocks, repair configuration and the refusal log
+  pg_repair_regs #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_UNITS(NUM_UNITS),
+      .NUM_INIT (NUM_INIT),
+      .UNIT_OPS (UNIT_OPS)
+  ) u_repair (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .access_beat           (access_beat_reg),
+      .write_enable          (write_enable),
+      .write_initiator       (access_id_reg),
+      .write_data            (access_wdata_reg),
+      .write_strobe          (access_wstrb_reg),
+      .read_data             (repair_read_data),
+      .repair_cfg_word       (repair_cfg_word),
+      .fmap_op               (fmap_op),
+      .fmap_mux              (fmap_mux),
+      .fmap_path             (fmap_path),
+      .router_delay_only     (router_delay_only),
+      .class_healthy         (class_healthy),
+      .perf_reroutes         (perf_reroutes),
+      .perf_fallback         (perf_fallback),
+      .perf_fallback_unmarked(perf_fallback_unmarked),
+      .engine_marked         (engine_marked),
+      .engine_cycles         (engine_cycles),
+      .selftest_cycles       (selftest_cycles),
+      .defect_flags          (defect_flags),
+      .repair_status         (repair_status),
+      .key_done              (key_done),
+      .repair_ctrl_selftest  (repair_ctrl_selftest),
+      .repair_ctrl_rebind    (repair_ctrl_rebind),
+      .rebind_length         (rebind_length),
+      .repair_cfg            (repair_cfg),
+      .barrier_limit         (barrier_limit),
+      .watchdog_limit        (watchdog_limit),
+      .fw_refused            (fw_refused),
+      .fw_address            (fw_address),
+      .fw_initiator          (fw_initiator),
+      .host_refused          (1'b0),
+      .host_refused_address  (32'd0),
+      .fw_event              (fw_event)
+  );
 
   assign boot_request       = boot_request_reg;
   assign fetch_request      = fetch_request_reg;

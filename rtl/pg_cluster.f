@@ -11,6 +11,7 @@ rtl/cluster/pg_xbar.v
 rtl/cluster/pg_axi_mgr.v
 rtl/cluster/pg_tap.v
 rtl/cluster/pg_xfer.v
+rtl/cluster/pg_repair_port.v
 rtl/cluster/pg_repair_regs.v
 rtl/cluster/pg_regs.v
 rtl/cluster/pg_host.v

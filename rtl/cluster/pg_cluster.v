@@ -93,6 +93,10 @@ module pg_cluster #(
   localparam IW = `PG_AXI_ID_W;
   localparam PC_W = `PG_PC_W;
   localparam DEBUG_DR_W = 40;
+  localparam CLIENTS = 3;
+  localparam CLIENT_XFER = 0;
+  localparam CLIENT_TEST = 1;
+  localparam CLIENT_ENGINE = 2;
 
   // every unit has an ALU, shifters on 0, 2 and the last, multipliers on all but the last
   function [OPS_W-1:0] default_ops;
@@ -116,175 +120,176 @@ module pg_cluster #(
   localparam [OPS_W-1:0] OPS = (UNIT_OPS == {OPS_W{1'b0}}) ? default_ops(NUM_CORES) : UNIT_OPS;
 
   // crossbar initiator side
-  wire [            NUM_PORTS-1:0] init_req_valid;
-  wire [            NUM_PORTS-1:0] init_req_ready;
-  wire [         NUM_PORTS*AW-1:0] init_req_addr;
-  wire [            NUM_PORTS-1:0] init_req_write;
-  wire [         NUM_PORTS*LW-1:0] init_req_len;
-  wire [            NUM_PORTS-1:0] init_req_last;
-  wire [         NUM_PORTS*DW-1:0] init_req_wdata;
-  wire [         NUM_PORTS*SW-1:0] init_req_wstrb;
-  wire [            NUM_PORTS-1:0] init_rsp_valid;
-  wire [            NUM_PORTS-1:0] init_rsp_ready;
-  wire [         NUM_PORTS*DW-1:0] init_rsp_rdata;
-  wire [          NUM_PORTS*2-1:0] init_rsp_err;
-  wire [            NUM_PORTS-1:0] init_rsp_last;
+  wire [                      NUM_PORTS-1:0] init_req_valid;
+  wire [                      NUM_PORTS-1:0] init_req_ready;
+  wire [                   NUM_PORTS*AW-1:0] init_req_addr;
+  wire [                      NUM_PORTS-1:0] init_req_write;
+  wire [                   NUM_PORTS*LW-1:0] init_req_len;
+  wire [                      NUM_PORTS-1:0] init_req_last;
+  wire [                   NUM_PORTS*DW-1:0] init_req_wdata;
+  wire [                   NUM_PORTS*SW-1:0] init_req_wstrb;
+  wire [                      NUM_PORTS-1:0] init_rsp_valid;
+  wire [                      NUM_PORTS-1:0] init_rsp_ready;
+  wire [                   NUM_PORTS*DW-1:0] init_rsp_rdata;
+  wire [                    NUM_PORTS*2-1:0] init_rsp_err;
+  wire [                      NUM_PORTS-1:0] init_rsp_last;
 
   // crossbar target side
-  wire [            NUM_PORTS-1:0] tgt_req_valid;
-  wire [            NUM_PORTS-1:0] tgt_req_ready;
-  wire [         NUM_PORTS*AW-1:0] tgt_req_addr;
-  wire [            NUM_PORTS-1:0] tgt_req_write;
-  wire [         NUM_PORTS*LW-1:0] tgt_req_len;
-  wire [            NUM_PORTS-1:0] tgt_req_last;
-  wire [         NUM_PORTS*DW-1:0] tgt_req_wdata;
-  wire [         NUM_PORTS*SW-1:0] tgt_req_wstrb;
-  wire [            NUM_PORTS-1:0] tgt_rsp_valid;
-  wire [            NUM_PORTS-1:0] tgt_rsp_ready;
-  wire [         NUM_PORTS*DW-1:0] tgt_rsp_rdata;
-  wire [          NUM_PORTS*2-1:0] tgt_rsp_err;
-  wire [            NUM_PORTS-1:0] tgt_rsp_last;
-  wire [         NUM_PORTS*IW-1:0] tgt_req_id;
-  wire [                   IW-1:0] axi_rsp_id;
+  wire [                      NUM_PORTS-1:0] tgt_req_valid;
+  wire [                      NUM_PORTS-1:0] tgt_req_ready;
+  wire [                   NUM_PORTS*AW-1:0] tgt_req_addr;
+  wire [                      NUM_PORTS-1:0] tgt_req_write;
+  wire [                   NUM_PORTS*LW-1:0] tgt_req_len;
+  wire [                      NUM_PORTS-1:0] tgt_req_last;
+  wire [                   NUM_PORTS*DW-1:0] tgt_req_wdata;
+  wire [                   NUM_PORTS*SW-1:0] tgt_req_wstrb;
+  wire [                      NUM_PORTS-1:0] tgt_rsp_valid;
+  wire [                      NUM_PORTS-1:0] tgt_rsp_ready;
+  wire [                   NUM_PORTS*DW-1:0] tgt_rsp_rdata;
+  wire [                    NUM_PORTS*2-1:0] tgt_rsp_err;
+  wire [                      NUM_PORTS-1:0] tgt_rsp_last;
+  wire [                   NUM_PORTS*IW-1:0] tgt_req_id;
+  wire [                             IW-1:0] axi_rsp_id;
 
   // register block and host port
-  wire                             host_req_valid;
-  wire                             host_req_ready;
-  wire [                     15:0] host_req_addr;
-  wire                             host_req_write;
-  wire [                     31:0] host_req_wdata;
-  wire [                      3:0] host_req_wstrb;
-  wire                             host_rsp_valid;
-  wire [                     31:0] host_rsp_rdata;
-  wire [                     15:0] win_base;
-  wire                             boot_request;
-  wire                             fetch_request;
-  wire [                     31:0] boot_table;
-  wire [                      3:0] num_tasks;
-  wire [        NUM_CORES*256-1:0] task_words;
-  wire [                  8*3-1:0] remap_core;
-  wire                             num_tasks_write;
-  wire [                      3:0] num_tasks_value;
-  wire                             table_write;
-  wire [                      3:0] table_write_beat;
-  wire [                   DW-1:0] table_write_data;
-  wire [          NUM_CORES*4-1:0] task_state;
-  wire [                     15:0] coord_status;
-  wire                             fetch_req_valid;
-  wire                             fetch_req_ready;
-  wire [                   AW-1:0] fetch_req_addr;
-  wire [                   LW-1:0] fetch_req_len;
-  wire                             fetch_rsp_valid;
-  wire [                   DW-1:0] fetch_rsp_rdata;
-  wire [                      1:0] fetch_rsp_err;
-  wire                             fetch_rsp_last;
-  wire                             boot_busy;
-  wire                             boot_done;
-  wire                             boot_error;
-  wire [            NUM_CORES-1:0] tasks_ended;
-  wire [                     31:0] boot_cycles;
-  wire [NUM_CORES*`PG_STATE_W-1:0] core_state;
-  wire                             event_boot_done;
-  wire                             event_boot_error;
-  wire                             event_tasks_ended;
+  wire                                       host_req_valid;
+  wire                                       host_req_ready;
+  wire [                               15:0] host_req_addr;
+  wire                                       host_req_write;
+  wire [                               31:0] host_req_wdata;
+  wire [                                3:0] host_req_wstrb;
+  wire                                       host_rsp_valid;
+  wire [                               31:0] host_rsp_rdata;
+  wire [                               15:0] win_base;
+  wire                                       boot_request;
+  wire                                       fetch_request;
+  wire [                               31:0] boot_table;
+  wire [                                3:0] num_tasks;
+  wire [                  NUM_CORES*256-1:0] task_words;
+  wire [                            8*3-1:0] remap_core;
+  wire                                       num_tasks_write;
+  wire [                                3:0] num_tasks_value;
+  wire                                       table_write;
+  wire [                                3:0] table_write_beat;
+  wire [                             DW-1:0] table_write_data;
+  wire [                    NUM_CORES*4-1:0] task_state;
+  wire [                               15:0] coord_status;
+  wire                                       fetch_req_valid;
+  wire                                       fetch_req_ready;
+  wire [                             AW-1:0] fetch_req_addr;
+  wire [                             LW-1:0] fetch_req_len;
+  wire                                       fetch_rsp_valid;
+  wire [                             DW-1:0] fetch_rsp_rdata;
+  wire [                                1:0] fetch_rsp_err;
+  wire                                       fetch_rsp_last;
+  wire                                       boot_busy;
+  wire                                       boot_done;
+  wire                                       boot_error;
+  wire [                      NUM_CORES-1:0] tasks_ended;
+  wire [                               31:0] boot_cycles;
+  wire [          NUM_CORES*`PG_STATE_W-1:0] core_state;
+  wire                                       event_boot_done;
+  wire                                       event_boot_error;
+  wire                                       event_tasks_ended;
 
   // per-core control and status
-  wire [            NUM_CORES-1:0] core_start_request;
-  wire [            NUM_CORES-1:0] core_halt_request;
-  wire [       NUM_CORES*PC_W-1:0] core_entry_value;
-  wire [       NUM_CORES*PC_W-1:0] core_vbase;
-  wire [            NUM_CORES-1:0] core_start;
-  wire [       NUM_CORES*PC_W-1:0] core_entry;
-  wire [            NUM_CORES-1:0] core_halt_req;
-  wire [          NUM_CORES*3-1:0] core_task_id;
-  wire [            NUM_CORES-1:0] core_running;
-  wire [            NUM_CORES-1:0] core_halted;
-  wire [            NUM_CORES-1:0] core_exception;
-  wire [       NUM_CORES*PC_W-1:0] core_epc;
-  wire [          NUM_CORES*4-1:0] core_cause;
-  wire [         NUM_CORES*32-1:0] perf_cycles;
-  wire [         NUM_CORES*32-1:0] perf_bundles;
-  wire [         NUM_CORES*32-1:0] perf_interlock;
-  wire [         NUM_CORES*32-1:0] perf_hold_bank;
-  wire [         NUM_CORES*32-1:0] perf_hold_merge;
-  wire [         NUM_CORES*32-1:0] perf_hold_remote;
-  wire [         NUM_CORES*32-1:0] perf_hold_ext;
-  wire [         NUM_CORES*32-1:0] ecc_count;
-  wire [         NUM_CORES*16-1:0] ecc_addr;
-  wire [            NUM_CORES-1:0] ecc_uncorrectable;
-  wire [            NUM_CORES-1:0] bus_error;
-  wire [            NUM_CORES-1:0] dtcm_ready;
+  wire [                      NUM_CORES-1:0] core_start_request;
+  wire [                      NUM_CORES-1:0] core_halt_request;
+  wire [                 NUM_CORES*PC_W-1:0] core_entry_value;
+  wire [                 NUM_CORES*PC_W-1:0] core_vbase;
+  wire [                      NUM_CORES-1:0] core_start;
+  wire [                 NUM_CORES*PC_W-1:0] core_entry;
+  wire [                      NUM_CORES-1:0] core_halt_req;
+  wire [                    NUM_CORES*3-1:0] core_task_id;
+  wire [                      NUM_CORES-1:0] core_running;
+  wire [                      NUM_CORES-1:0] core_halted;
+  wire [                      NUM_CORES-1:0] core_exception;
+  wire [                 NUM_CORES*PC_W-1:0] core_epc;
+  wire [                    NUM_CORES*4-1:0] core_cause;
+  wire [                   NUM_CORES*32-1:0] perf_cycles;
+  wire [                   NUM_CORES*32-1:0] perf_bundles;
+  wire [                   NUM_CORES*32-1:0] perf_interlock;
+  wire [                   NUM_CORES*32-1:0] perf_hold_bank;
+  wire [                   NUM_CORES*32-1:0] perf_hold_merge;
+  wire [                   NUM_CORES*32-1:0] perf_hold_remote;
+  wire [                   NUM_CORES*32-1:0] perf_hold_ext;
+  wire [                   NUM_CORES*32-1:0] ecc_count;
+  wire [                   NUM_CORES*16-1:0] ecc_addr;
+  wire [                      NUM_CORES-1:0] ecc_uncorrectable;
+  wire [                      NUM_CORES-1:0] bus_error;
+  wire [                      NUM_CORES-1:0] dtcm_ready;
 
   // transfer controllers
-  wire [         NUM_CORES*AW-1:0] xfer_descriptor;
-  wire [            NUM_CORES-1:0] xfer_start;
-  wire [            NUM_CORES-1:0] xfer_busy;
-  wire [            NUM_CORES-1:0] xfer_done;
-  wire [            NUM_CORES-1:0] xfer_error;
-  wire [          NUM_CORES*2-1:0] xfer_code;
-  wire [         NUM_CORES*AW-1:0] xfer_error_address;
-  wire [            NUM_CORES-1:0] xfer_event_done;
-  wire [            NUM_CORES-1:0] xfer_event_error;
-  wire [            NUM_CORES-1:0] xfer_direct_valid;
-  wire [            NUM_CORES-1:0] xfer_direct_ready;
-  wire [         NUM_CORES*AW-1:0] xfer_direct_source;
-  wire [         NUM_CORES*AW-1:0] xfer_direct_destination;
-  wire [         NUM_CORES*32-1:0] xfer_direct_length;
+  wire [                   NUM_CORES*AW-1:0] xfer_descriptor;
+  wire [                      NUM_CORES-1:0] xfer_start;
+  wire [                      NUM_CORES-1:0] xfer_busy;
+  wire [                      NUM_CORES-1:0] xfer_done;
+  wire [                      NUM_CORES-1:0] xfer_error;
+  wire [                    NUM_CORES*2-1:0] xfer_code;
+  wire [                   NUM_CORES*AW-1:0] xfer_error_address;
+  wire [                      NUM_CORES-1:0] xfer_event_done;
+  wire [                      NUM_CORES-1:0] xfer_event_error;
+  wire [                      NUM_CORES-1:0] xfer_direct_valid;
+  wire [                      NUM_CORES-1:0] xfer_direct_ready;
+  wire [                   NUM_CORES*AW-1:0] xfer_direct_source;
+  wire [                   NUM_CORES*AW-1:0] xfer_direct_destination;
+  wire [                   NUM_CORES*32-1:0] xfer_direct_length;
 
   // repair blocks, cores and coordinator
-  wire [        NUM_CORES*NUM_UNITS*3-1:0] fmap_op;
-  wire [        NUM_CORES*NUM_UNITS*2-1:0] fmap_mux;
+  wire [          NUM_CORES*NUM_UNITS*3-1:0] fmap_op;
+  wire [          NUM_CORES*NUM_UNITS*2-1:0] fmap_mux;
   wire [NUM_CORES*NUM_UNITS*NUM_UNITS*4-1:0] fmap_path;
-  wire [                    NUM_CORES-1:0] router_delay_only;
-  wire [                  NUM_CORES*4-1:0] class_healthy;
-  wire [                 NUM_CORES*32-1:0] perf_reroutes;
-  wire [                 NUM_CORES*32-1:0] perf_fallback;
-  wire [                 NUM_CORES*32-1:0] perf_fallback_unmarked;
-  wire [                    NUM_CORES-1:0] selftest_start;
-  wire [                    NUM_CORES-1:0] selftest_busy;
-  wire [                    NUM_CORES-1:0] selftest_done;
-  wire [                    NUM_CORES-1:0] diag_done;
-  wire [                 NUM_CORES*32-1:0] selftest_cycles;
-  wire [                    NUM_CORES-1:0] guard_start;
-  wire [                    NUM_CORES-1:0] guard_done;
-  wire [                    NUM_CORES-1:0] guard_port_pass;
-  wire [                 NUM_CORES*32-1:0] engine_marked;
-  wire [                 NUM_CORES*32-1:0] engine_cycles;
-  wire [                  NUM_CORES*4-1:0] defect_flags;
-  wire [                  NUM_CORES*4-1:0] repair_status;
-  wire [                    NUM_CORES-1:0] key_done;
-  wire [                    NUM_CORES-1:0] repair_ctrl_selftest;
-  wire [                    NUM_CORES-1:0] repair_ctrl_rebind;
-  wire [                 NUM_CORES*11-1:0] rebind_length;
-  wire [                              1:0] repair_cfg;
-  wire [                             31:0] barrier_limit;
-  wire [                             31:0] watchdog_limit;
-  wire [                    NUM_PORTS-1:0] fw_refused;
-  wire [                             31:0] fw_address;
-  wire [                              4:0] fw_initiator;
+  wire [                      NUM_CORES-1:0] router_delay_only;
+  wire [                    NUM_CORES*4-1:0] class_healthy;
+  wire [                   NUM_CORES*32-1:0] perf_reroutes;
+  wire [                   NUM_CORES*32-1:0] perf_fallback;
+  wire [                   NUM_CORES*32-1:0] perf_fallback_unmarked;
+  wire [                      NUM_CORES-1:0] selftest_start;
+  wire [                      NUM_CORES-1:0] selftest_busy;
+  wire [                      NUM_CORES-1:0] selftest_done;
+  wire [                      NUM_CORES-1:0] diag_done;
+  wire [                   NUM_CORES*32-1:0] selftest_cycles;
+  wire [                      NUM_CORES-1:0] guard_start;
+  wire [                      NUM_CORES-1:0] guard_done;
+  wire [                      NUM_CORES-1:0] guard_port_pass;
+  wire [                   NUM_CORES*32-1:0] engine_marked;
+  wire [                   NUM_CORES*32-1:0] engine_cycles;
+  wire [                    NUM_CORES*4-1:0] defect_flags;
+  wire [                    NUM_CORES*4-1:0] repair_status;
+  wire [                      NUM_CORES-1:0] key_done;
+  wire [                      NUM_CORES-1:0] repair_ctrl_selftest;
+  wire [                      NUM_CORES-1:0] repair_ctrl_rebind;
+  wire [                   NUM_CORES*11-1:0] rebind_length;
+  wire [                                1:0] repair_cfg;
+  wire [                               31:0] barrier_limit;
+  wire [                               31:0] watchdog_limit;
+  wire [                      NUM_PORTS-1:0] fw_refused;
+  wire [                               31:0] fw_address;
+  wire [                                4:0] fw_initiator;
 
-  // self-test bus ports of the cores
-  wire [            NUM_CORES-1:0] test_req_valid;
-  wire [            NUM_CORES-1:0] test_req_ready;
-  wire [         NUM_CORES*AW-1:0] test_req_addr;
-  wire [            NUM_CORES-1:0] test_req_write;
-  wire [         NUM_CORES*LW-1:0] test_req_len;
-  wire [            NUM_CORES-1:0] test_req_last;
-  wire [         NUM_CORES*DW-1:0] test_req_wdata;
-  wire [         NUM_CORES*SW-1:0] test_req_wstrb;
-  wire [            NUM_CORES-1:0] test_rsp_valid;
-  wire [            NUM_CORES-1:0] test_rsp_ready;
-  wire [         NUM_CORES*DW-1:0] test_rsp_rdata;
-  wire [          NUM_CORES*2-1:0] test_rsp_err;
-  wire [            NUM_CORES-1:0] test_rsp_last;
+  // clients of the repair ports: transfer controller, self-test unit, engine
+  wire [              NUM_CORES*CLIENTS-1:0] client_req_valid;
+  wire [              NUM_CORES*CLIENTS-1:0] client_req_ready;
+  wire [           NUM_CORES*CLIENTS*AW-1:0] client_req_addr;
+  wire [              NUM_CORES*CLIENTS-1:0] client_req_write;
+  wire [           NUM_CORES*CLIENTS*LW-1:0] client_req_len;
+  wire [              NUM_CORES*CLIENTS-1:0] client_req_last;
+  wire [           NUM_CORES*CLIENTS*DW-1:0] client_req_wdata;
+  wire [           NUM_CORES*CLIENTS*SW-1:0] client_req_wstrb;
+  wire [              NUM_CORES*CLIENTS-1:0] client_rsp_valid;
+  wire [              NUM_CORES*CLIENTS-1:0] client_rsp_ready;
+  wire [           NUM_CORES*CLIENTS*DW-1:0] client_rsp_rdata;
+  wire [            NUM_CORES*CLIENTS*2-1:0] client_rsp_err;
+  wire [              NUM_CORES*CLIENTS-1:0] client_rsp_last;
+  wire [                      NUM_CORES-1:0] repair_progress;
 
-  wire [            IRQ_LINES-1:0] irq_sync;
-  wire                             debug_select;
-  wire                             debug_capture;
-  wire                             debug_shift;
-  wire                             debug_update;
-  wire [           DEBUG_DR_W-1:0] debug_update_data;
-  wire                             unused_signals;
+  wire [                      IRQ_LINES-1:0] irq_sync;
+  wire                                       debug_select;
+  wire                                       debug_capture;
+  wire                                       debug_shift;
+  wire                                       debug_update;
+  wire [                     DEBUG_DR_W-1:0] debug_update_data;
+  wire                                       unused_signals;
 
   // cores and their transfer controllers
   genvar gk;
@@ -296,97 +301,97 @@ module pg_cluster #(
           .NUM_REGS (NUM_REGS),
           .UNIT_OPS (OPS[gk*CORE_OPS_W+:CORE_OPS_W])
       ) u_core (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .core_start       (core_start[gk]),
-          .core_entry       (core_entry[gk*PC_W+:PC_W]),
-          .core_vbase       (core_vbase[gk*PC_W+:PC_W]),
-          .core_halt_req    (core_halt_req[gk]),
-          .core_task_id     (core_task_id[gk*3+:3]),
-          .core_running     (core_running[gk]),
-          .core_halted      (core_halted[gk]),
-          .core_exception   (core_exception[gk]),
-          .core_epc         (core_epc[gk*PC_W+:PC_W]),
-          .core_cause       (core_cause[gk*4+:4]),
-          .perf_cycles      (perf_cycles[gk*32+:32]),
-          .perf_bundles     (perf_bundles[gk*32+:32]),
-          .perf_interlock   (perf_interlock[gk*32+:32]),
-          .perf_hold_bank   (perf_hold_bank[gk*32+:32]),
-          .perf_hold_merge  (perf_hold_merge[gk*32+:32]),
-          .perf_hold_remote (perf_hold_remote[gk*32+:32]),
-          .perf_hold_ext    (perf_hold_ext[gk*32+:32]),
-          .ecc_count        (ecc_count[gk*32+:32]),
-          .ecc_addr         (ecc_addr[gk*16+:16]),
-          .ecc_uncorrectable(ecc_uncorrectable[gk]),
-          .bus_error        (bus_error[gk]),
-          .dtcm_ready       (dtcm_ready[gk]),
-          .fmap_op          (fmap_op[gk*NUM_UNITS*3+:NUM_UNITS*3]),
-          .fmap_mux         (fmap_mux[gk*NUM_UNITS*2+:NUM_UNITS*2]),
-          .fmap_path        (fmap_path[gk*NUM_UNITS*NUM_UNITS*4+:NUM_UNITS*NUM_UNITS*4]),
-          .router_delay_only(router_delay_only[gk]),
-          .perf_reroutes    (perf_reroutes[gk*32+:32]),
-          .perf_fallback    (perf_fallback[gk*32+:32]),
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .core_start            (core_start[gk]),
+          .core_entry            (core_entry[gk*PC_W+:PC_W]),
+          .core_vbase            (core_vbase[gk*PC_W+:PC_W]),
+          .core_halt_req         (core_halt_req[gk]),
+          .core_task_id          (core_task_id[gk*3+:3]),
+          .core_running          (core_running[gk]),
+          .core_halted           (core_halted[gk]),
+          .core_exception        (core_exception[gk]),
+          .core_epc              (core_epc[gk*PC_W+:PC_W]),
+          .core_cause            (core_cause[gk*4+:4]),
+          .perf_cycles           (perf_cycles[gk*32+:32]),
+          .perf_bundles          (perf_bundles[gk*32+:32]),
+          .perf_interlock        (perf_interlock[gk*32+:32]),
+          .perf_hold_bank        (perf_hold_bank[gk*32+:32]),
+          .perf_hold_merge       (perf_hold_merge[gk*32+:32]),
+          .perf_hold_remote      (perf_hold_remote[gk*32+:32]),
+          .perf_hold_ext         (perf_hold_ext[gk*32+:32]),
+          .ecc_count             (ecc_count[gk*32+:32]),
+          .ecc_addr              (ecc_addr[gk*16+:16]),
+          .ecc_uncorrectable     (ecc_uncorrectable[gk]),
+          .bus_error             (bus_error[gk]),
+          .dtcm_ready            (dtcm_ready[gk]),
+          .fmap_op               (fmap_op[gk*NUM_UNITS*3+:NUM_UNITS*3]),
+          .fmap_mux              (fmap_mux[gk*NUM_UNITS*2+:NUM_UNITS*2]),
+          .fmap_path             (fmap_path[gk*NUM_UNITS*NUM_UNITS*4+:NUM_UNITS*NUM_UNITS*4]),
+          .router_delay_only     (router_delay_only[gk]),
+          .perf_reroutes         (perf_reroutes[gk*32+:32]),
+          .perf_fallback         (perf_fallback[gk*32+:32]),
           .perf_fallback_unmarked(perf_fallback_unmarked[gk*32+:32]),
-          .selftest_start   (selftest_start[gk]),
-          .selftest_busy    (selftest_busy[gk]),
-          .selftest_done    (selftest_done[gk]),
-          .diag_done        (diag_done[gk]),
-          .selftest_cycles  (selftest_cycles[gk*32+:32]),
-          .guard_start      (guard_start[gk]),
-          .guard_done       (guard_done[gk]),
-          .guard_port_pass  (guard_port_pass[gk]),
-          .m_test_req_valid (test_req_valid[gk]),
-          .m_test_req_ready (test_req_ready[gk]),
-          .m_test_req_addr  (test_req_addr[gk*AW+:AW]),
-          .m_test_req_write (test_req_write[gk]),
-          .m_test_req_len   (test_req_len[gk*LW+:LW]),
-          .m_test_req_last  (test_req_last[gk]),
-          .m_test_req_wdata (test_req_wdata[gk*DW+:DW]),
-          .m_test_req_wstrb (test_req_wstrb[gk*SW+:SW]),
-          .m_test_rsp_valid (test_rsp_valid[gk]),
-          .m_test_rsp_ready (test_rsp_ready[gk]),
-          .m_test_rsp_rdata (test_rsp_rdata[gk*DW+:DW]),
-          .m_test_rsp_err   (test_rsp_err[gk*2+:2]),
-          .m_test_rsp_last  (test_rsp_last[gk]),
-          .m_rmt_req_valid  (init_req_valid[gk]),
-          .m_rmt_req_ready  (init_req_ready[gk]),
-          .m_rmt_req_addr   (init_req_addr[gk*AW+:AW]),
-          .m_rmt_req_write  (init_req_write[gk]),
-          .m_rmt_req_len    (init_req_len[gk*LW+:LW]),
-          .m_rmt_req_last   (init_req_last[gk]),
-          .m_rmt_req_wdata  (init_req_wdata[gk*DW+:DW]),
-          .m_rmt_req_wstrb  (init_req_wstrb[gk*SW+:SW]),
-          .m_rmt_rsp_valid  (init_rsp_valid[gk]),
-          .m_rmt_rsp_ready  (init_rsp_ready[gk]),
-          .m_rmt_rsp_rdata  (init_rsp_rdata[gk*DW+:DW]),
-          .m_rmt_rsp_err    (init_rsp_err[gk*2+:2]),
-          .m_rmt_rsp_last   (init_rsp_last[gk]),
-          .s_dtcm_req_valid (tgt_req_valid[gk]),
-          .s_dtcm_req_ready (tgt_req_ready[gk]),
-          .s_dtcm_req_addr  (tgt_req_addr[gk*AW+:AW]),
-          .s_dtcm_req_write (tgt_req_write[gk]),
-          .s_dtcm_req_len   (tgt_req_len[gk*LW+:LW]),
-          .s_dtcm_req_last  (tgt_req_last[gk]),
-          .s_dtcm_req_wdata (tgt_req_wdata[gk*DW+:DW]),
-          .s_dtcm_req_wstrb (tgt_req_wstrb[gk*SW+:SW]),
-          .s_dtcm_rsp_valid (tgt_rsp_valid[gk]),
-          .s_dtcm_rsp_ready (tgt_rsp_ready[gk]),
-          .s_dtcm_rsp_rdata (tgt_rsp_rdata[gk*DW+:DW]),
-          .s_dtcm_rsp_err   (tgt_rsp_err[gk*2+:2]),
-          .s_dtcm_rsp_last  (tgt_rsp_last[gk]),
-          .s_ptcm_req_valid (tgt_req_valid[NUM_CORES+gk]),
-          .s_ptcm_req_ready (tgt_req_ready[NUM_CORES+gk]),
-          .s_ptcm_req_addr  (tgt_req_addr[(NUM_CORES+gk)*AW+:AW]),
-          .s_ptcm_req_write (tgt_req_write[NUM_CORES+gk]),
-          .s_ptcm_req_len   (tgt_req_len[(NUM_CORES+gk)*LW+:LW]),
-          .s_ptcm_req_last  (tgt_req_last[NUM_CORES+gk]),
-          .s_ptcm_req_wdata (tgt_req_wdata[(NUM_CORES+gk)*DW+:DW]),
-          .s_ptcm_req_wstrb (tgt_req_wstrb[(NUM_CORES+gk)*SW+:SW]),
-          .s_ptcm_rsp_valid (tgt_rsp_valid[NUM_CORES+gk]),
-          .s_ptcm_rsp_ready (tgt_rsp_ready[NUM_CORES+gk]),
-          .s_ptcm_rsp_rdata (tgt_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
-          .s_ptcm_rsp_err   (tgt_rsp_err[(NUM_CORES+gk)*2+:2]),
-          .s_ptcm_rsp_last  (tgt_rsp_last[NUM_CORES+gk])
+          .selftest_start        (selftest_start[gk]),
+          .selftest_busy         (selftest_busy[gk]),
+          .selftest_done         (selftest_done[gk]),
+          .diag_done             (diag_done[gk]),
+          .selftest_cycles       (selftest_cycles[gk*32+:32]),
+          .guard_start           (guard_start[gk]),
+          .guard_done            (guard_done[gk]),
+          .guard_port_pass       (guard_port_pass[gk]),
+          .m_test_req_valid      (client_req_valid[gk*CLIENTS+CLIENT_TEST]),
+          .m_test_req_ready      (client_req_ready[gk*CLIENTS+CLIENT_TEST]),
+          .m_test_req_addr       (client_req_addr[(gk*CLIENTS+CLIENT_TEST)*AW+:AW]),
+          .m_test_req_write      (client_req_write[gk*CLIENTS+CLIENT_TEST]),
+          .m_test_req_len        (client_req_len[(gk*CLIENTS+CLIENT_TEST)*LW+:LW]),
+          .m_test_req_last       (client_req_last[gk*CLIENTS+CLIENT_TEST]),
+          .m_test_req_wdata      (client_req_wdata[(gk*CLIENTS+CLIENT_TEST)*DW+:DW]),
+          .m_test_req_wstrb      (client_req_wstrb[(gk*CLIENTS+CLIENT_TEST)*SW+:SW]),
+          .m_test_rsp_valid      (client_rsp_valid[gk*CLIENTS+CLIENT_TEST]),
+          .m_test_rsp_ready      (client_rsp_ready[gk*CLIENTS+CLIENT_TEST]),
+          .m_test_rsp_rdata      (client_rsp_rdata[(gk*CLIENTS+CLIENT_TEST)*DW+:DW]),
+          .m_test_rsp_err        (client_rsp_err[(gk*CLIENTS+CLIENT_TEST)*2+:2]),
+          .m_test_rsp_last       (client_rsp_last[gk*CLIENTS+CLIENT_TEST]),
+          .m_rmt_req_valid       (init_req_valid[gk]),
+          .m_rmt_req_ready       (init_req_ready[gk]),
+          .m_rmt_req_addr        (init_req_addr[gk*AW+:AW]),
+          .m_rmt_req_write       (init_req_write[gk]),
+          .m_rmt_req_len         (init_req_len[gk*LW+:LW]),
+          .m_rmt_req_last        (init_req_last[gk]),
+          .m_rmt_req_wdata       (init_req_wdata[gk*DW+:DW]),
+          .m_rmt_req_wstrb       (init_req_wstrb[gk*SW+:SW]),
+          .m_rmt_rsp_valid       (init_rsp_valid[gk]),
+          .m_rmt_rsp_ready       (init_rsp_ready[gk]),
+          .m_rmt_rsp_rdata       (init_rsp_rdata[gk*DW+:DW]),
+          .m_rmt_rsp_err         (init_rsp_err[gk*2+:2]),
+          .m_rmt_rsp_last        (init_rsp_last[gk]),
+          .s_dtcm_req_valid      (tgt_req_valid[gk]),
+          .s_dtcm_req_ready      (tgt_req_ready[gk]),
+          .s_dtcm_req_addr       (tgt_req_addr[gk*AW+:AW]),
+          .s_dtcm_req_write      (tgt_req_write[gk]),
+          .s_dtcm_req_len        (tgt_req_len[gk*LW+:LW]),
+          .s_dtcm_req_last       (tgt_req_last[gk]),
+          .s_dtcm_req_wdata      (tgt_req_wdata[gk*DW+:DW]),
+          .s_dtcm_req_wstrb      (tgt_req_wstrb[gk*SW+:SW]),
+          .s_dtcm_rsp_valid      (tgt_rsp_valid[gk]),
+          .s_dtcm_rsp_ready      (tgt_rsp_ready[gk]),
+          .s_dtcm_rsp_rdata      (tgt_rsp_rdata[gk*DW+:DW]),
+          .s_dtcm_rsp_err        (tgt_rsp_err[gk*2+:2]),
+          .s_dtcm_rsp_last       (tgt_rsp_last[gk]),
+          .s_ptcm_req_valid      (tgt_req_valid[NUM_CORES+gk]),
+          .s_ptcm_req_ready      (tgt_req_ready[NUM_CORES+gk]),
+          .s_ptcm_req_addr       (tgt_req_addr[(NUM_CORES+gk)*AW+:AW]),
+          .s_ptcm_req_write      (tgt_req_write[NUM_CORES+gk]),
+          .s_ptcm_req_len        (tgt_req_len[(NUM_CORES+gk)*LW+:LW]),
+          .s_ptcm_req_last       (tgt_req_last[NUM_CORES+gk]),
+          .s_ptcm_req_wdata      (tgt_req_wdata[(NUM_CORES+gk)*DW+:DW]),
+          .s_ptcm_req_wstrb      (tgt_req_wstrb[(NUM_CORES+gk)*SW+:SW]),
+          .s_ptcm_rsp_valid      (tgt_rsp_valid[NUM_CORES+gk]),
+          .s_ptcm_rsp_ready      (tgt_rsp_ready[NUM_CORES+gk]),
+          .s_ptcm_rsp_rdata      (tgt_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
+          .s_ptcm_rsp_err        (tgt_rsp_err[(NUM_CORES+gk)*2+:2]),
+          .s_ptcm_rsp_last       (tgt_rsp_last[NUM_CORES+gk])
       );
 
       pg_xfer u_xfer (
@@ -406,19 +411,73 @@ module pg_cluster #(
           .error_address     (xfer_error_address[gk*AW+:AW]),
           .event_done        (xfer_event_done[gk]),
           .event_error       (xfer_event_error[gk]),
-          .m_req_valid       (init_req_valid[NUM_CORES+gk]),
-          .m_req_ready       (init_req_ready[NUM_CORES+gk]),
-          .m_req_addr        (init_req_addr[(NUM_CORES+gk)*AW+:AW]),
-          .m_req_write       (init_req_write[NUM_CORES+gk]),
-          .m_req_len         (init_req_len[(NUM_CORES+gk)*LW+:LW]),
-          .m_req_last        (init_req_last[NUM_CORES+gk]),
-          .m_req_wdata       (init_req_wdata[(NUM_CORES+gk)*DW+:DW]),
-          .m_req_wstrb       (init_req_wstrb[(NUM_CORES+gk)*SW+:SW]),
-          .m_rsp_valid       (init_rsp_valid[NUM_CORES+gk]),
-          .m_rsp_ready       (init_rsp_ready[NUM_CORES+gk]),
-          .m_rsp_rdata       (init_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
-          .m_rsp_err         (init_rsp_err[(NUM_CORES+gk)*2+:2]),
-          .m_rsp_last        (init_rsp_last[NUM_CORES+gk])
+          .m_req_valid       (client_req_valid[gk*CLIENTS+CLIENT_XFER]),
+          .m_req_ready       (client_req_ready[gk*CLIENTS+CLIENT_XFER]),
+          .m_req_addr        (client_req_addr[(gk*CLIENTS+CLIENT_XFER)*AW+:AW]),
+          .m_req_write       (client_req_write[gk*CLIENTS+CLIENT_XFER]),
+          .m_req_len         (client_req_len[(gk*CLIENTS+CLIENT_XFER)*LW+:LW]),
+          .m_req_last        (client_req_last[gk*CLIENTS+CLIENT_XFER]),
+          .m_req_wdata       (client_req_wdata[(gk*CLIENTS+CLIENT_XFER)*DW+:DW]),
+          .m_req_wstrb       (client_req_wstrb[(gk*CLIENTS+CLIENT_XFER)*SW+:SW]),
+          .m_rsp_valid       (client_rsp_valid[gk*CLIENTS+CLIENT_XFER]),
+          .m_rsp_ready       (client_rsp_ready[gk*CLIENTS+CLIENT_XFER]),
+          .m_rsp_rdata       (client_rsp_rdata[(gk*CLIENTS+CLIENT_XFER)*DW+:DW]),
+          .m_rsp_err         (client_rsp_err[(gk*CLIENTS+CLIENT_XFER)*2+:2]),
+          .m_rsp_last        (client_rsp_last[gk*CLIENTS+CLIENT_XFER])
+      );
+
+      // the engine client stays idle until the engines are instantiated
+      assign client_req_valid[gk*CLIENTS+CLIENT_ENGINE] = 1'b0;
+      assign client_req_addr[(gk*CLIENTS+CLIENT_ENGINE)*AW+:AW] = {AW{1'b0}};
+      assign client_req_write[gk*CLIENTS+CLIENT_ENGINE] = 1'b0;
+      assign client_req_len[(gk*CLIENTS+CLIENT_ENGINE)*LW+:LW] = {LW{1'b0}};
+      assign client_req_last[gk*CLIENTS+CLIENT_ENGINE] = 1'b1;
+      assign client_req_wdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW] = {DW{1'b0}};
+      assign client_req_wstrb[(gk*CLIENTS+CLIENT_ENGINE)*SW+:SW] = {SW{1'b0}};
+      assign client_rsp_ready[gk*CLIENTS+CLIENT_ENGINE] = 1'b1;
+      assign engine_marked[gk*32+:32] = 32'd0;
+      assign engine_cycles[gk*32+:32] = 32'd0;
+
+      wire unused_engine_client = ^{
+        client_req_ready[gk*CLIENTS+CLIENT_ENGINE],
+        client_rsp_valid[gk*CLIENTS+CLIENT_ENGINE],
+        client_rsp_rdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW],
+        client_rsp_err[(gk*CLIENTS+CLIENT_ENGINE)*2+:2],
+        client_rsp_last[gk*CLIENTS+CLIENT_ENGINE]
+      };
+
+      pg_repair_port #(
+          .NUM_CLIENTS(CLIENTS)
+      ) u_repair_port (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .s_req_valid(client_req_valid[gk*CLIENTS+:CLIENTS]),
+          .s_req_ready(client_req_ready[gk*CLIENTS+:CLIENTS]),
+          .s_req_addr (client_req_addr[gk*CLIENTS*AW+:CLIENTS*AW]),
+          .s_req_write(client_req_write[gk*CLIENTS+:CLIENTS]),
+          .s_req_len  (client_req_len[gk*CLIENTS*LW+:CLIENTS*LW]),
+          .s_req_last (client_req_last[gk*CLIENTS+:CLIENTS]),
+          .s_req_wdata(client_req_wdata[gk*CLIENTS*DW+:CLIENTS*DW]),
+          .s_req_wstrb(client_req_wstrb[gk*CLIENTS*SW+:CLIENTS*SW]),
+          .s_rsp_valid(client_rsp_valid[gk*CLIENTS+:CLIENTS]),
+          .s_rsp_ready(client_rsp_ready[gk*CLIENTS+:CLIENTS]),
+          .s_rsp_rdata(client_rsp_rdata[gk*CLIENTS*DW+:CLIENTS*DW]),
+          .s_rsp_err  (client_rsp_err[gk*CLIENTS*2+:CLIENTS*2]),
+          .s_rsp_last (client_rsp_last[gk*CLIENTS+:CLIENTS]),
+          .m_req_valid(init_req_valid[NUM_CORES+gk]),
+          .m_req_ready(init_req_ready[NUM_CORES+gk]),
+          .m_req_addr (init_req_addr[(NUM_CORES+gk)*AW+:AW]),
+          .m_req_write(init_req_write[NUM_CORES+gk]),
+          .m_req_len  (init_req_len[(NUM_CORES+gk)*LW+:LW]),
+          .m_req_last (init_req_last[NUM_CORES+gk]),
+          .m_req_wdata(init_req_wdata[(NUM_CORES+gk)*DW+:DW]),
+          .m_req_wstrb(init_req_wstrb[(NUM_CORES+gk)*SW+:SW]),
+          .m_rsp_valid(init_rsp_valid[NUM_CORES+gk]),
+          .m_rsp_ready(init_rsp_ready[NUM_CORES+gk]),
+          .m_rsp_rdata(init_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
+          .m_rsp_err  (init_rsp_err[(NUM_CORES+gk)*2+:2]),
+          .m_rsp_last (init_rsp_last[NUM_CORES+gk]),
+          .progress   (repair_progress[gk])
       );
     end
   endgenerate
@@ -586,106 +645,106 @@ module pg_cluster #(
       .IRQ_LINES(IRQ_LINES),
       .UNIT_OPS (OPS)
   ) u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .host_req_valid    (host_req_valid),
-      .host_req_ready    (host_req_ready),
-      .host_req_addr     (host_req_addr),
-      .host_req_write    (host_req_write),
-      .host_req_wdata    (host_req_wdata),
-      .host_req_wstrb    (host_req_wstrb),
-      .host_rsp_valid    (host_rsp_valid),
-      .host_rsp_rdata    (host_rsp_rdata),
-      .s_req_valid       (tgt_req_valid[PORT_REGS]),
-      .s_req_ready       (tgt_req_ready[PORT_REGS]),
-      .s_req_addr        (tgt_req_addr[PORT_REGS*AW+:AW]),
-      .s_req_write       (tgt_req_write[PORT_REGS]),
-      .s_req_len         (tgt_req_len[PORT_REGS*LW+:LW]),
-      .s_req_last        (tgt_req_last[PORT_REGS]),
-      .s_req_wdata       (tgt_req_wdata[PORT_REGS*DW+:DW]),
-      .s_req_wstrb       (tgt_req_wstrb[PORT_REGS*SW+:SW]),
-      .s_rsp_valid       (tgt_rsp_valid[PORT_REGS]),
-      .s_rsp_ready       (tgt_rsp_ready[PORT_REGS]),
-      .s_rsp_rdata       (tgt_rsp_rdata[PORT_REGS*DW+:DW]),
-      .s_rsp_err         (tgt_rsp_err[PORT_REGS*2+:2]),
-      .s_rsp_last        (tgt_rsp_last[PORT_REGS]),
-      .s_req_id          (tgt_req_id[PORT_REGS*IW+:IW]),
-      .boot_table_addr   (boot_table_addr),
-      .boot_request      (boot_request),
-      .fetch_request     (fetch_request),
-      .boot_table        (boot_table),
-      .num_tasks         (num_tasks),
-      .win_base          (win_base),
-      .task_words        (task_words),
-      .remap_core        (remap_core),
-      .num_tasks_write   (num_tasks_write),
-      .num_tasks_value   (num_tasks_value),
-      .table_write       (table_write),
-      .table_write_beat  (table_write_beat),
-      .table_write_data  (table_write_data),
-      .task_state        (task_state),
-      .coord_status      (coord_status),
-      .boot_busy         (boot_busy),
-      .boot_done         (boot_done),
-      .boot_error        (boot_error),
-      .tasks_ended       (tasks_ended),
-      .boot_cycles       (boot_cycles),
-      .core_state        (core_state),
-      .event_boot_done   (event_boot_done),
-      .event_boot_error  (event_boot_error),
-      .event_tasks_ended (event_tasks_ended),
-      .core_start_request(core_start_request),
-      .core_halt_request (core_halt_request),
-      .core_entry        (core_entry_value),
-      .core_vbase        (core_vbase),
-      .core_running      (core_running),
-      .core_halted       (core_halted),
-      .core_exception    (core_exception),
-      .core_epc          (core_epc),
-      .core_cause        (core_cause),
-      .perf_cycles       (perf_cycles),
-      .perf_bundles      (perf_bundles),
-      .perf_interlock    (perf_interlock),
-      .perf_hold_bank    (perf_hold_bank),
-      .perf_hold_merge   (perf_hold_merge),
-      .perf_hold_remote  (perf_hold_remote),
-      .perf_hold_ext     (perf_hold_ext),
-      .ecc_count         (ecc_count),
-      .ecc_addr          (ecc_addr),
-      .ecc_uncorrectable (ecc_uncorrectable),
-      .bus_error         (bus_error),
-      .xfer_descriptor   (xfer_descriptor),
-      .xfer_start        (xfer_start),
-      .xfer_busy         (xfer_busy),
-      .xfer_done         (xfer_done),
-      .xfer_error        (xfer_error),
-      .xfer_code         (xfer_code),
-      .xfer_error_address(xfer_error_address),
-      .xfer_event_error  (xfer_event_error),
-      .fmap_op           (fmap_op),
-      .fmap_mux          (fmap_mux),
-      .fmap_path         (fmap_path),
-      .router_delay_only (router_delay_only),
-      .class_healthy     (class_healthy),
-      .perf_reroutes     (perf_reroutes),
-      .perf_fallback     (perf_fallback),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .host_req_valid        (host_req_valid),
+      .host_req_ready        (host_req_ready),
+      .host_req_addr         (host_req_addr),
+      .host_req_write        (host_req_write),
+      .host_req_wdata        (host_req_wdata),
+      .host_req_wstrb        (host_req_wstrb),
+      .host_rsp_valid        (host_rsp_valid),
+      .host_rsp_rdata        (host_rsp_rdata),
+      .s_req_valid           (tgt_req_valid[PORT_REGS]),
+      .s_req_ready           (tgt_req_ready[PORT_REGS]),
+      .s_req_addr            (tgt_req_addr[PORT_REGS*AW+:AW]),
+      .s_req_write           (tgt_req_write[PORT_REGS]),
+      .s_req_len             (tgt_req_len[PORT_REGS*LW+:LW]),
+      .s_req_last            (tgt_req_last[PORT_REGS]),
+      .s_req_wdata           (tgt_req_wdata[PORT_REGS*DW+:DW]),
+      .s_req_wstrb           (tgt_req_wstrb[PORT_REGS*SW+:SW]),
+      .s_rsp_valid           (tgt_rsp_valid[PORT_REGS]),
+      .s_rsp_ready           (tgt_rsp_ready[PORT_REGS]),
+      .s_rsp_rdata           (tgt_rsp_rdata[PORT_REGS*DW+:DW]),
+      .s_rsp_err             (tgt_rsp_err[PORT_REGS*2+:2]),
+      .s_rsp_last            (tgt_rsp_last[PORT_REGS]),
+      .s_req_id              (tgt_req_id[PORT_REGS*IW+:IW]),
+      .boot_table_addr       (boot_table_addr),
+      .boot_request          (boot_request),
+      .fetch_request         (fetch_request),
+      .boot_table            (boot_table),
+      .num_tasks             (num_tasks),
+      .win_base              (win_base),
+      .task_words            (task_words),
+      .remap_core            (remap_core),
+      .num_tasks_write       (num_tasks_write),
+      .num_tasks_value       (num_tasks_value),
+      .table_write           (table_write),
+      .table_write_beat      (table_write_beat),
+      .table_write_data      (table_write_data),
+      .task_state            (task_state),
+      .coord_status          (coord_status),
+      .boot_busy             (boot_busy),
+      .boot_done             (boot_done),
+      .boot_error            (boot_error),
+      .tasks_ended           (tasks_ended),
+      .boot_cycles           (boot_cycles),
+      .core_state            (core_state),
+      .event_boot_done       (event_boot_done),
+      .event_boot_error      (event_boot_error),
+      .event_tasks_ended     (event_tasks_ended),
+      .core_start_request    (core_start_request),
+      .core_halt_request     (core_halt_request),
+      .core_entry            (core_entry_value),
+      .core_vbase            (core_vbase),
+      .core_running          (core_running),
+      .core_halted           (core_halted),
+      .core_exception        (core_exception),
+      .core_epc              (core_epc),
+      .core_cause            (core_cause),
+      .perf_cycles           (perf_cycles),
+      .perf_bundles          (perf_bundles),
+      .perf_interlock        (perf_interlock),
+      .perf_hold_bank        (perf_hold_bank),
+      .perf_hold_merge       (perf_hold_merge),
+      .perf_hold_remote      (perf_hold_remote),
+      .perf_hold_ext         (perf_hold_ext),
+      .ecc_count             (ecc_count),
+      .ecc_addr              (ecc_addr),
+      .ecc_uncorrectable     (ecc_uncorrectable),
+      .bus_error             (bus_error),
+      .xfer_descriptor       (xfer_descriptor),
+      .xfer_start            (xfer_start),
+      .xfer_busy             (xfer_busy),
+      .xfer_done             (xfer_done),
+      .xfer_error            (xfer_error),
+      .xfer_code             (xfer_code),
+      .xfer_error_address    (xfer_error_address),
+      .xfer_event_error      (xfer_event_error),
+      .fmap_op               (fmap_op),
+      .fmap_mux              (fmap_mux),
+      .fmap_path             (fmap_path),
+      .router_delay_only     (router_delay_only),
+      .class_healthy         (class_healthy),
+      .perf_reroutes         (perf_reroutes),
+      .perf_fallback         (perf_fallback),
       .perf_fallback_unmarked(perf_fallback_unmarked),
-      .engine_marked     (engine_marked),
-      .engine_cycles     (engine_cycles),
-      .selftest_cycles   (selftest_cycles),
-      .defect_flags      (defect_flags),
-      .repair_status     (repair_status),
-      .key_done          (key_done),
-      .repair_ctrl_selftest(repair_ctrl_selftest),
-      .repair_ctrl_rebind(repair_ctrl_rebind),
-      .rebind_length     (rebind_length),
-      .repair_cfg        (repair_cfg),
-      .barrier_limit     (barrier_limit),
-      .watchdog_limit    (watchdog_limit),
-      .fw_refused        (fw_refused),
-      .fw_address        (fw_address),
-      .fw_initiator      (fw_initiator),
-      .irq_host          (irq_host)
+      .engine_marked         (engine_marked),
+      .engine_cycles         (engine_cycles),
+      .selftest_cycles       (selftest_cycles),
+      .defect_flags          (defect_flags),
+      .repair_status         (repair_status),
+      .key_done              (key_done),
+      .repair_ctrl_selftest  (repair_ctrl_selftest),
+      .repair_ctrl_rebind    (repair_ctrl_rebind),
+      .rebind_length         (rebind_length),
+      .repair_cfg            (repair_cfg),
+      .barrier_limit         (barrier_limit),
+      .watchdog_limit        (watchdog_limit),
+      .fw_refused            (fw_refused),
+      .fw_address            (fw_address),
+      .fw_initiator          (fw_initiator),
+      .irq_host              (irq_host)
   );
 
   pg_coord #(
@@ -754,15 +813,6 @@ module pg_cluster #(
   assign defect_flags   = {(NUM_CORES * 4) {1'b0}};
   assign repair_status  = {(NUM_CORES * 4) {1'b0}};
 
-  // engines and repair ports are not joined yet: the self-test port waits
-  assign test_req_ready = {NUM_CORES{1'b0}};
-  assign test_rsp_valid = {NUM_CORES{1'b0}};
-  assign test_rsp_rdata = {(NUM_CORES * DW) {1'b0}};
-  assign test_rsp_err   = {(NUM_CORES * 2) {1'b0}};
-  assign test_rsp_last  = {NUM_CORES{1'b0}};
-  assign engine_marked  = {(NUM_CORES * 32) {1'b0}};
-  assign engine_cycles  = {(NUM_CORES * 32) {1'b0}};
-
   // no firewall yet
   assign fw_refused   = {NUM_PORTS{1'b0}};
   assign fw_address   = 32'd0;
@@ -820,14 +870,7 @@ module pg_cluster #(
     repair_cfg,
     barrier_limit,
     watchdog_limit,
-    test_req_valid,
-    test_req_addr,
-    test_req_write,
-    test_req_len,
-    test_req_last,
-    test_req_wdata,
-    test_req_wstrb,
-    test_rsp_ready
+    repair_progress
   };
 
 endmodule

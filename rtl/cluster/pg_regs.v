@@ -91,26 +91,26 @@ module pg_regs #(
     input  wire [NUM_CORES*`PG_BUS_AW-1:0] xfer_error_address,
     input  wire [           NUM_CORES-1:0] xfer_event_error,
 
-    output wire [            NUM_CORES*NUM_UNITS*3-1:0] fmap_op,
-    output wire [            NUM_CORES*NUM_UNITS*2-1:0] fmap_mux,
+    output wire [          NUM_CORES*NUM_UNITS*3-1:0] fmap_op,
+    output wire [          NUM_CORES*NUM_UNITS*2-1:0] fmap_mux,
     output wire [NUM_CORES*NUM_UNITS*NUM_UNITS*4-1:0] fmap_path,
-    output wire [                        NUM_CORES-1:0] router_delay_only,
-    output wire [                      NUM_CORES*4-1:0] class_healthy,
-    input  wire [                     NUM_CORES*32-1:0] perf_reroutes,
-    input  wire [                     NUM_CORES*32-1:0] perf_fallback,
-    input  wire [                     NUM_CORES*32-1:0] perf_fallback_unmarked,
-    input  wire [                     NUM_CORES*32-1:0] engine_marked,
-    input  wire [                     NUM_CORES*32-1:0] engine_cycles,
-    input  wire [                     NUM_CORES*32-1:0] selftest_cycles,
-    input  wire [                      NUM_CORES*4-1:0] defect_flags,
-    input  wire [                      NUM_CORES*4-1:0] repair_status,
-    output wire [                        NUM_CORES-1:0] key_done,
-    output wire [                        NUM_CORES-1:0] repair_ctrl_selftest,
-    output wire [                        NUM_CORES-1:0] repair_ctrl_rebind,
-    output wire [                     NUM_CORES*11-1:0] rebind_length,
-    output wire [                                  1:0] repair_cfg,
-    output wire [                                 31:0] barrier_limit,
-    output wire [                                 31:0] watchdog_limit,
+    output wire [                      NUM_CORES-1:0] router_delay_only,
+    output wire [                    NUM_CORES*4-1:0] class_healthy,
+    input  wire [                   NUM_CORES*32-1:0] perf_reroutes,
+    input  wire [                   NUM_CORES*32-1:0] perf_fallback,
+    input  wire [                   NUM_CORES*32-1:0] perf_fallback_unmarked,
+    input  wire [                   NUM_CORES*32-1:0] engine_marked,
+    input  wire [                   NUM_CORES*32-1:0] engine_cycles,
+    input  wire [                   NUM_CORES*32-1:0] selftest_cycles,
+    input  wire [                    NUM_CORES*4-1:0] defect_flags,
+    input  wire [                    NUM_CORES*4-1:0] repair_status,
+    output wire [                      NUM_CORES-1:0] key_done,
+    output wire [                      NUM_CORES-1:0] repair_ctrl_selftest,
+    output wire [                      NUM_CORES-1:0] repair_ctrl_rebind,
+    output wire [                   NUM_CORES*11-1:0] rebind_length,
+    output wire [                                1:0] repair_cfg,
+    output wire [                               31:0] barrier_limit,
+    output wire [                               31:0] watchdog_limit,
 
     input wire [NUM_INIT-1:0] fw_refused,
     input wire [        31:0] fw_address,
@@ -332,7 +332,9 @@ module pg_regs #(
   assign global_beat1 = {
     {28'd0, num_tasks_reg}, boot_table_reg, {25'd0, irq_enable_reg}, {25'd0, irq_status_reg}
   };
-  assign global_beat2 = {{16'd0, coord_status}, repair_cfg_word, boot_cycles, {win_base_reg, 16'd0}};
+  assign global_beat2 = {
+    {16'd0, coord_status}, repair_cfg_word, boot_cycles, {win_base_reg, 16'd0}
+  };
 
   genvar gk;
   genvar gw;

@@ -9,13 +9,13 @@ module pg_repair_regs #(
     input wire clk,
     input wire rst_n,
 
-    input  wire [            11:0] access_beat,
-    input  wire                    write_enable,
-    input  wire [             4:0] write_initiator,
-    input  wire [  `PG_BUS_DW-1:0] write_data,
-    input  wire [  `PG_BUS_SW-1:0] write_strobe,
-    output reg  [  `PG_BUS_DW-1:0] read_data,
-    output wire [            31:0] repair_cfg_word,
+    input  wire [          11:0] access_beat,
+    input  wire                  write_enable,
+    input  wire [           4:0] write_initiator,
+    input  wire [`PG_BUS_DW-1:0] write_data,
+    input  wire [`PG_BUS_SW-1:0] write_strobe,
+    output reg  [`PG_BUS_DW-1:0] read_data,
+    output wire [          31:0] repair_cfg_word,
 
     output wire [NUM_CORES*NUM_UNITS*3-1:0] fmap_op,
     output wire [NUM_CORES*NUM_UNITS*2-1:0] fmap_mux,
@@ -91,13 +91,13 @@ module pg_repair_regs #(
 
   // a path word holds operand k, producer p, path q at bit 16*k + 2*p + q
   function [WORD_W-1:0] path_mask;
-    input integer units;
+    input integer unit_count;
     integer operand;
     integer producer;
     begin
       path_mask = {WORD_W{1'b0}};
       for (operand = 0; operand < 2; operand = operand + 1) begin
-        for (producer = 0; producer < units; producer = producer + 1) begin
+        for (producer = 0; producer < unit_count; producer = producer + 1) begin
           path_mask[16*operand+2*producer+:2] = 2'b11;
         end
       end
@@ -139,8 +139,8 @@ module pg_repair_regs #(
   end
 
   // refusal log: the lowest-numbered initiator of a cycle is logged, every refusal counted
-  reg     [        4:0] refusals;
-  reg     [ID_W-1:0] refused_id;
+  reg     [       4:0] refusals;
+  reg     [  ID_W-1:0] refused_id;
   reg     [WORD_W-1:0] refused_address;
   integer              initiator;
 
@@ -153,8 +153,8 @@ module pg_repair_regs #(
     refused_address = host_refused ? host_refused_address : fw_address;
   end
 
-  wire                 any_refused = host_refused || (|fw_refused);
-  wire                 fw_clear = write_global3 && write_strobe[15] && lane_data[127];
+  wire any_refused = host_refused || (|fw_refused);
+  wire fw_clear = write_global3 && write_strobe[15] && lane_data[127];
   wire [  COUNT_W:0] count_sum = {1'b0, fw_clear ? {COUNT_W{1'b0}} : fw_count_reg} +
       {{(COUNT_W - 4) {1'b0}}, refusals};
 
@@ -181,7 +181,10 @@ module pg_repair_regs #(
   end
 
   wire [`PG_BUS_DW-1:0] global3_beat = {
-    {fw_valid_reg, 15'd0, fw_count_reg, 3'd0, fw_initiator_reg}, fw_address_reg, watchdog_reg, barrier_reg
+    {fw_valid_reg, 15'd0, fw_count_reg, 3'd0, fw_initiator_reg},
+    fw_address_reg,
+    watchdog_reg,
+    barrier_reg
   };
 
   // per-core repair blocks
@@ -200,38 +203,32 @@ module pg_repair_regs #(
         localparam [2:0] CORE_INDEX = gk;
         localparam [ID_W-1:0] REPAIR_ID = REPAIR_ID_BASE + gk;
 
-        reg  [ WORD_W-1:0] op_reg;
-        reg  [ WORD_W-1:0] mux_reg;
-        reg  [ WORD_W-1:0] path_reg                   [0:7];
-        reg                delay_only_reg;
-        reg  [  LEN_W-1:0] rebind_len_reg;
-        reg                key_armed_reg;
-        reg                key_done_reg;
-        reg                ctrl_selftest_reg;
-        reg                ctrl_rebind_reg;
+        reg [WORD_W-1:0] op_reg;
+        reg [WORD_W-1:0] mux_reg;
+        reg [WORD_W-1:0] path_reg[0:7];
+        reg delay_only_reg;
+        reg [LEN_W-1:0] rebind_len_reg;
+        reg key_armed_reg;
+        reg key_done_reg;
+        reg ctrl_selftest_reg;
+        reg ctrl_rebind_reg;
 
-        wire               block_write = write_enable && in_repair && (repair_core == CORE_INDEX);
-        wire               write_fmap0 = block_write && (repair_beat == BEAT_FMAP0);
-        wire               write_fmap1 = block_write && (repair_beat == BEAT_FMAP1);
-        wire               write_fmap2 = block_write && (repair_beat == BEAT_FMAP2);
-        wire               write_defect = block_write && (repair_beat == BEAT_DEFECT);
-        wire               write_control = block_write && (repair_beat == BEAT_CONTROL);
-        wire               key_write = write_control && (write_initiator == REPAIR_ID) &&
-            (|write_strobe[3:0]);
-        wire               key_whole = (write_strobe[3:0] == 4'hF);
-        wire               busy = repair_status[4*gk];
+        wire block_write = write_enable && in_repair && (repair_core == CORE_INDEX);
+        wire write_fmap0 = block_write && (repair_beat == BEAT_FMAP0);
+        wire write_fmap1 = block_write && (repair_beat == BEAT_FMAP1);
+        wire write_fmap2 = block_write && (repair_beat == BEAT_FMAP2);
+        wire write_defect = block_write && (repair_beat == BEAT_DEFECT);
+        wire write_control = block_write && (repair_beat == BEAT_CONTROL);
+        wire key_write = write_control && (write_initiator == REPAIR_ID) && (|write_strobe[3:0]);
+        wire key_whole = (write_strobe[3:0] == 4'hF);
+        wire busy = repair_status[4*gk];
 
         // path words c = 0 to 7, two at beat 0, four at beat 1, two at beat 2
         wire [8*WORD_W-1:0] path_write_data = {
-          lane_data[32+:WORD_W],
-          lane_data[0+:WORD_W],
-          lane_data,
-          lane_data[64+:2*WORD_W]
+          lane_data[32+:WORD_W], lane_data[0+:WORD_W], lane_data, lane_data[64+:2*WORD_W]
         };
         wire [8*4-1:0] path_write_strobe = {write_strobe[7:0], write_strobe, write_strobe[15:8]};
-        wire [7:0] path_write_beat = {
-          {2{write_fmap2}}, {4{write_fmap1}}, {2{write_fmap0}}
-        };
+        wire [7:0] path_write_beat = {{2{write_fmap2}}, {4{write_fmap1}}, {2{write_fmap0}}};
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -250,9 +247,8 @@ module pg_repair_regs #(
             if (!rst_n) begin
               path_reg[gu] <= {WORD_W{1'b0}};
             end else if (path_write_beat[gu]) begin
-              path_reg[gu] <= merge_word(
-                  path_reg[gu], path_write_data[gu*WORD_W+:WORD_W], path_write_strobe[gu*4+:4]
-              ) & WORD_MASK;
+              path_reg[gu] <= merge_word(path_reg[gu], path_write_data[gu*WORD_W+:WORD_W],
+                                         path_write_strobe[gu*4+:4]) & WORD_MASK;
             end
           end
         end
@@ -288,7 +284,7 @@ module pg_repair_regs #(
               key_armed_reg <= key_whole && (lane_data[0+:WORD_W] == KEY_FIRST);
             end
             ctrl_selftest_reg <= write_control && write_strobe[4] && lane_data[32] && !busy;
-            ctrl_rebind_reg <= write_control && write_strobe[4] && lane_data[33] && !busy;
+            ctrl_rebind_reg   <= write_control && write_strobe[4] && lane_data[33] && !busy;
           end
         end
 
@@ -316,7 +312,7 @@ module pg_repair_regs #(
         wire [WORD_W-1:0] defect_word = {20'd0, flags, 4'd0, healthy & {4{diag_done}}};
 
         // fault map as the router sees it
-        assign fmap_op[gk*NU*3+:NU*3] = op_reg[NU*3-1:0];
+        assign fmap_op[gk*NU*3+:NU*3]  = op_reg[NU*3-1:0];
         assign fmap_mux[gk*NU*2+:NU*2] = mux_reg[NU*2-1:0];
         for (gu = 0; gu < NU; gu = gu + 1) begin : g_consumer
           for (go = 0; go < 2; go = go + 1) begin : g_operand
@@ -341,10 +337,7 @@ module pg_repair_regs #(
             perf_fallback_unmarked[32*gk+:32]
           },
           {
-            perf_fallback[32*gk+:32],
-            perf_reroutes[32*gk+:32],
-            {31'd0, delay_only_reg},
-            defect_word
+            perf_fallback[32*gk+:32], perf_reroutes[32*gk+:32], {31'd0, delay_only_reg}, defect_word
           },
           {`PG_BUS_DW{1'b0}},
           {64'd0, path_reg[7], path_reg[6]},

@@ -150,6 +150,111 @@ The issue packet from decode to ``pg_exec`` keeps its per-unit fields (``issue_v
 
 A lane is never both capturing and executing in one cycle, because a delayed operation's own unit takes no other operation in the first issue cycle. The capture registers of slot *s* are written at the end of EX1 of the first issue cycle, so a delayed operation that issues in the next cycle finds them in its own EX1.
 
+Router ports
+~~~~~~~~~~~~
+
+``pg_router`` makes the issue decision of the bundle in ID and keeps the split state, so a whole bundle's life can be checked at its ports. Decode feeds it the bundle's operation classes, the static capability registered from IF2, the forwarding candidates of :doc:`pipeline` and the fault map's path bits. Its outputs are zero in a cycle without ``advance``. Every slot that ``bundle_valid`` presents must have at least one capable unit, because decode takes unrepairable bundles away before they reach the router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``advance``
+     - in
+     - 1
+     - ID steps in this cycle (no hold, no external program TCM access, no stop at a bundle boundary)
+   * - ``bundle_valid``
+     - in
+     - 1
+     - ID holds a legal bundle without an unrepairable operation
+   * - ``interlock``
+     - in
+     - 1
+     - an interlock of :doc:`pipeline` holds the first issue cycle (ignored between issue cycles)
+   * - ``delay_only``
+     - in
+     - 1
+     - ROUTER.DELAY_ONLY
+   * - ``slot_execute``
+     - in
+     - NU
+     - the slot's operation needs its unit (CALL included, the other control operations and NOPs not)
+   * - ``slot_idle``
+     - in
+     - NU
+     - the slot's unit is idle in this bundle
+   * - ``slot_load``, ``slot_store``
+     - in
+     - NU each
+     - memory operations
+   * - ``slot_register_write``
+     - in
+     - NU
+     - writes a general register other than by a load (condition 4)
+   * - ``slot_acc_read``, ``slot_acc_read_index``
+     - in
+     - NU, 2*NU
+     - reads an accumulator (MAC, MSU, ACCRD)
+   * - ``slot_acc_write``, ``slot_acc_write_index``
+     - in
+     - NU, 2*NU
+     - writes an accumulator (MAC, MSU, MACZ, ACCWR)
+   * - ``static_capable``
+     - in
+     - NU*NU
+     - bit ``s*NU + u``: conditions 1 and 2 hold for slot *s*'s operation on unit *u*
+   * - ``slot_forward_a``, ``slot_forward_b``
+     - in
+     - NU*2*NU each
+     - the candidates of each slot's operands, bit ``s*2*NU + q*NU + p`` for producer *p* and path *q*
+   * - ``fmap_path``
+     - in
+     - 4*NU*NU
+     - as in the fault map wiring
+   * - ``unit_load_previous``
+     - in
+     - NU
+     - the unit issued a load in the previous cycle
+   * - ``unit_select``
+     - out
+     - NU*NU
+     - bit ``u*NU + s``: unit *u* executes slot *s*'s operation in this cycle
+   * - ``unit_captured``
+     - out
+     - NU
+     - unit *u*'s operation is a delayed one (later issue cycles)
+   * - ``slot_capture``
+     - out
+     - NU
+     - first issue cycle: slot *s* is delayed, and its lane captures the operands
+   * - ``slot_pending``
+     - out
+     - NU
+     - state: slots still to issue after the first issue cycle
+   * - ``split``
+     - out
+     - 1
+     - state: the bundle is between its issue cycles
+   * - ``first``
+     - out
+     - 1
+     - the bundle's first issue cycle
+   * - ``done``
+     - out
+     - 1
+     - the bundle's last issue cycle, it leaves ID
+   * - ``path_wait``
+     - out
+     - 1
+     - the bundle waits for a faulty forwarding path
+   * - ``reroute``
+     - out
+     - 1
+     - an operation is rerouted in this cycle
+
 Self-test and execution
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -21,6 +21,8 @@ rtl/core/pg_ptcm.v
 rtl/core/pg_fetch.v
 rtl/core/pg_predecode.v
 rtl/core/pg_operand_hazard.v
+rtl/core/pg_capability.v
+rtl/core/pg_router.v
 rtl/core/pg_decode.v
 rtl/core/pg_frontend.v
 rtl/core/pg_core.v

@@ -128,6 +128,11 @@ module pg_core #(
   wire [               NU-1:0] issue_use_b;
   wire [          NU*2*NU-1:0] issue_forward_a;
   wire [          NU*2*NU-1:0] issue_forward_b;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               NU-1:0] issue_capture;
+  wire [               NU-1:0] issue_captured;
+  wire [             NU*3-1:0] issue_capture_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [    `PG_NUM_PREDS-1:0] pred_state;
   wire [               RW-1:0] ctrl_read_addr;
   wire [                 31:0] ctrl_read_data;
@@ -143,9 +148,6 @@ module pg_core #(
   wire [             2*32-1:0] load_data;
 
   // placeholders until the router and the self-test unit are connected
-  assign perf_reroutes = 32'd0;
-  assign perf_fallback = 32'd0;
-  assign perf_fallback_unmarked = 32'd0;
   assign selftest_busy = 1'b0;
   assign selftest_done = 1'b0;
   assign diag_done = 1'b0;
@@ -167,49 +169,59 @@ module pg_core #(
       .NUM_REGS (NUM_REGS),
       .UNIT_OPS (UNIT_OPS)
   ) u_frontend (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .core_start        (core_start),
-      .core_entry        (core_entry),
-      .core_vbase        (core_vbase),
-      .core_halt_req     (core_halt_req),
-      .core_task_id      (core_task_id),
-      .core_running      (core_running),
-      .core_halted       (core_halted),
-      .core_exception    (core_exception),
-      .core_epc          (core_epc),
-      .core_cause        (core_cause),
-      .perf_cycles       (perf_cycles),
-      .perf_bundles      (perf_bundles),
-      .perf_interlock    (perf_interlock),
-      .hold              (hold),
-      .issue_valid       (issue_unit_valid),
-      .issue_slot        (issue_slot),
-      .issue_imm         (issue_imm),
-      .issue_read_a      (issue_read_a),
-      .issue_read_b      (issue_read_b),
-      .issue_use_a       (issue_use_a),
-      .issue_use_b       (issue_use_b),
-      .issue_forward_a   (issue_forward_a),
-      .issue_forward_b   (issue_forward_b),
-      .issue_bundle_valid(issue_valid),
-      .issue_pc          (issue_pc),
-      .pred_state        (pred_state),
-      .ctrl_read_addr    (ctrl_read_addr),
-      .ctrl_read_data    (ctrl_read_data),
-      .s_ptcm_req_valid  (s_ptcm_req_valid),
-      .s_ptcm_req_ready  (s_ptcm_req_ready),
-      .s_ptcm_req_addr   (s_ptcm_req_addr),
-      .s_ptcm_req_write  (s_ptcm_req_write),
-      .s_ptcm_req_len    (s_ptcm_req_len),
-      .s_ptcm_req_last   (s_ptcm_req_last),
-      .s_ptcm_req_wdata  (s_ptcm_req_wdata),
-      .s_ptcm_req_wstrb  (s_ptcm_req_wstrb),
-      .s_ptcm_rsp_valid  (s_ptcm_rsp_valid),
-      .s_ptcm_rsp_ready  (s_ptcm_rsp_ready),
-      .s_ptcm_rsp_rdata  (s_ptcm_rsp_rdata),
-      .s_ptcm_rsp_err    (s_ptcm_rsp_err),
-      .s_ptcm_rsp_last   (s_ptcm_rsp_last)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .core_start            (core_start),
+      .core_entry            (core_entry),
+      .core_vbase            (core_vbase),
+      .core_halt_req         (core_halt_req),
+      .core_task_id          (core_task_id),
+      .core_running          (core_running),
+      .core_halted           (core_halted),
+      .core_exception        (core_exception),
+      .core_epc              (core_epc),
+      .core_cause            (core_cause),
+      .perf_cycles           (perf_cycles),
+      .perf_bundles          (perf_bundles),
+      .perf_interlock        (perf_interlock),
+      .fmap_op               (fmap_op),
+      .fmap_mux              (fmap_mux),
+      .fmap_path             (fmap_path),
+      .router_delay_only     (router_delay_only),
+      .perf_reroutes         (perf_reroutes),
+      .perf_fallback         (perf_fallback),
+      .perf_fallback_unmarked(perf_fallback_unmarked),
+      .hold                  (hold),
+      .issue_valid           (issue_unit_valid),
+      .issue_slot            (issue_slot),
+      .issue_imm             (issue_imm),
+      .issue_read_a          (issue_read_a),
+      .issue_read_b          (issue_read_b),
+      .issue_use_a           (issue_use_a),
+      .issue_use_b           (issue_use_b),
+      .issue_forward_a       (issue_forward_a),
+      .issue_forward_b       (issue_forward_b),
+      .issue_capture         (issue_capture),
+      .issue_captured        (issue_captured),
+      .issue_capture_slot    (issue_capture_slot),
+      .issue_bundle_valid    (issue_valid),
+      .issue_pc              (issue_pc),
+      .pred_state            (pred_state),
+      .ctrl_read_addr        (ctrl_read_addr),
+      .ctrl_read_data        (ctrl_read_data),
+      .s_ptcm_req_valid      (s_ptcm_req_valid),
+      .s_ptcm_req_ready      (s_ptcm_req_ready),
+      .s_ptcm_req_addr       (s_ptcm_req_addr),
+      .s_ptcm_req_write      (s_ptcm_req_write),
+      .s_ptcm_req_len        (s_ptcm_req_len),
+      .s_ptcm_req_last       (s_ptcm_req_last),
+      .s_ptcm_req_wdata      (s_ptcm_req_wdata),
+      .s_ptcm_req_wstrb      (s_ptcm_req_wstrb),
+      .s_ptcm_rsp_valid      (s_ptcm_rsp_valid),
+      .s_ptcm_rsp_ready      (s_ptcm_rsp_ready),
+      .s_ptcm_rsp_rdata      (s_ptcm_rsp_rdata),
+      .s_ptcm_rsp_err        (s_ptcm_rsp_err),
+      .s_ptcm_rsp_last       (s_ptcm_rsp_last)
   );
 
   pg_exec #(

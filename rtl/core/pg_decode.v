@@ -35,11 +35,17 @@ module pg_decode #(
     input  wire [                `PG_PC_W-1:0] pre_loop_end,
     input  wire                                pre_loop_level,
     input  wire [                        15:0] pre_loop_count,
+    input  wire [     NUM_UNITS*NUM_UNITS-1:0] pre_capable,
+    input  wire                                pre_unrepairable,
+    input  wire                                if2_mark,
+    input  wire [   4*NUM_UNITS*NUM_UNITS-1:0] fmap_path,
+    input  wire                                router_delay_only,
     input  wire                                flush,
     input  wire                                stop_request,
     output wire                                id_move,
     output wire                                id_issue,
     output wire                                id_exception,
+    output wire                                id_fault,
     output wire                                id_stop,
     output wire [                `PG_PC_W-1:0] id_pc,
     output wire                                id_branch,
@@ -66,6 +72,9 @@ module pg_decode #(
     output wire [               NUM_UNITS-1:0] issue_use_b,
     output wire [   NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_a,
     output wire [   NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_b,
+    output wire [               NUM_UNITS-1:0] issue_capture,
+    output wire [               NUM_UNITS-1:0] issue_captured,
+    output wire [             NUM_UNITS*3-1:0] issue_capture_slot,
     output wire                                issue_bundle_valid,
     output wire [                `PG_PC_W-1:0] issue_pc,
     output wire                                core_exception,
@@ -73,7 +82,10 @@ module pg_decode #(
     output wire [                         3:0] core_cause,
     output wire [                        31:0] perf_cycles,
     output wire [                        31:0] perf_bundles,
-    output wire [                        31:0] perf_interlock
+    output wire [                        31:0] perf_interlock,
+    output wire [                        31:0] perf_reroutes,
+    output wire [                        31:0] perf_fallback,
+    output wire [                        31:0] perf_fallback_unmarked
 );
 
   localparam NU = NUM_UNITS;
@@ -108,6 +120,9 @@ module pg_decode #(
   reg [`PG_PC_W-1:0] id_loop_end_reg;
   reg                id_loop_level_reg;
   reg [        15:0] id_loop_count_reg;
+  reg [   NU*NU-1:0] id_capable_reg;
+  reg                id_unrepairable_reg;
+  reg                id_mark_reg;
 
   // issue packet, the RR stage
   reg [      NU-1:0] issue_valid_reg;
@@ -117,6 +132,9 @@ module pg_decode #(
   reg [   NU*RW-1:0] issue_read_b_reg;
   reg [      NU-1:0] issue_use_a_reg;
   reg [      NU-1:0] issue_use_b_reg;
+  reg [      NU-1:0] issue_capture_reg;
+  reg [      NU-1:0] issue_captured_reg;
+  reg [    NU*3-1:0] issue_capture_slot_reg;
   reg [   NU*FW-1:0] issue_forward_a_reg;
   reg [   NU*FW-1:0] issue_forward_b_reg;
   reg                issue_bundle_valid_reg;
@@ -151,6 +169,16 @@ module pg_decode #(
   reg [        31:0] cycles_reg;
   reg [        31:0] bundles_reg;
   reg [        31:0] interlock_reg;
+  reg [        31:0] reroutes_reg;
+  reg [        31:0] fallback_reg;
+  reg [        31:0] unmarked_reg;
+
+  // control outcome kept over the issue cycles of a split bundle
+  reg                kept_branch_reg;
+  reg [`PG_PC_W-1:0] kept_target_reg;
+  reg                kept_setup_reg;
+  reg [        15:0] kept_count_reg;
+  reg                kept_halt_reg;
 
   // ID register load
   always @(posedge clk) begin
@@ -187,6 +215,9 @@ module pg_decode #(
       id_loop_end_reg         <= pre_loop_end;
       id_loop_level_reg       <= pre_loop_level;
       id_loop_count_reg       <= pre_loop_count;
+      id_capable_reg          <= pre_capable;
+      id_unrepairable_reg     <= pre_unrepairable;
+      id_mark_reg             <= if2_mark;
     end
   end
 
@@ -305,20 +336,120 @@ module pg_decode #(
     end
   end
 
-  // steering, slot of each unit as a one-hot select
-  wire [NU*NU-1:0] unit_select;
+  // operation classes seen by the router
+  reg     [        NU-1:0] slot_idle;
+  reg     [        NU-1:0] slot_store;
+  reg     [        NU-1:0] slot_acc_read;
+  reg     [      NU*2-1:0] slot_acc_read_index;
+  reg     [        NU-1:0] slot_acc_write;
+  reg     [      NU*2-1:0] slot_acc_write_index;
+  reg     [        NU-1:0] own_port_stall;
+  // only class, op and accumulator fields are looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [`PG_SLOT_W-1:0] slot_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer                  c;
 
-  genvar u;
-  genvar t;
-  generate
-    for (u = 0; u < NU; u = u + 1) begin : g_select
-      for (t = 0; t < NU; t = t + 1) begin : g_slot
-        assign unit_select[u*NU+t] = (u == t);
+  always @* begin
+    for (c = 0; c < NU; c = c + 1) begin
+      slot_word = id_slot_reg[c*`PG_SLOT_W+:`PG_SLOT_W];
+      slot_idle[c] = (slot_word[`PG_F_CLASS] == `PG_CLASS_NOP) ||
+                     ((c == 0) && (slot_word[`PG_F_CLASS] == `PG_CLASS_CTRL) &&
+                      ((slot_word[`PG_F_OP] == `PG_CTRL_BR) || (slot_word[`PG_F_OP] == `PG_CTRL_LOOP) ||
+                       (slot_word[`PG_F_OP] == `PG_CTRL_RETI) || (slot_word[`PG_F_OP] == `PG_CTRL_HALT)));
+      slot_store[c] = (slot_word[`PG_F_CLASS] == `PG_CLASS_MEM) && (slot_word[`PG_F_OP] >= `PG_MEM_STW);
+      slot_acc_read[c] = (slot_word[`PG_F_CLASS] == `PG_CLASS_MAC) &&
+                         ((slot_word[`PG_F_OP] == `PG_MAC_MAC) || (slot_word[`PG_F_OP] == `PG_MAC_MSU) ||
+                          (slot_word[`PG_F_OP] == `PG_MAC_ACCRD));
+      slot_acc_read_index[c*2+:2] = (slot_word[`PG_F_OP] == `PG_MAC_ACCRD) ?
+          slot_word[`PG_F_ACC_SRC] : slot_word[`PG_F_ACC];
+      slot_acc_write[c] = (slot_word[`PG_F_CLASS] == `PG_CLASS_MAC) &&
+                          ((slot_word[`PG_F_OP] == `PG_MAC_MAC) || (slot_word[`PG_F_OP] == `PG_MAC_MSU) ||
+                           (slot_word[`PG_F_OP] == `PG_MAC_MACZ) || (slot_word[`PG_F_OP] == `PG_MAC_ACCWR));
+      slot_acc_write_index[c*2+:2] = slot_word[`PG_F_ACC];
+      // a unit that issued a load cannot write its port in the next issue cycle
+      own_port_stall[c] = rr_load_reg[c] && id_dest_valid_reg[c] && !id_dest_load_reg[c] &&
+                          id_capable_reg[c*NU+c];
+    end
+  end
+
+  wire             id_stall = (|slot_stall_a) || (|slot_stall_b) || (|own_port_stall) || ctrl_stall;
+
+  // stage progress
+  wire             frontend_enable = !hold && !external_busy;
+  wire             split;
+  wire             id_go = frontend_enable && (!stop_request || split);
+  wire             bad_bundle = id_illegal_reg || id_unrepairable_reg;
+
+  // router
+  wire [NU*NU-1:0] unit_select;
+  wire [   NU-1:0] unit_captured;
+  wire [   NU-1:0] slot_capture;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   NU-1:0] slot_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             route_first;
+  wire             route_done;
+  wire             route_wait;
+  wire             route_reroute;
+
+  pg_router #(
+      .NUM_UNITS(NU)
+  ) u_router (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .advance             (id_go),
+      .bundle_valid        (id_valid_reg && !bad_bundle),
+      .interlock           (id_stall),
+      .delay_only          (router_delay_only),
+      .slot_execute        (id_execute_reg),
+      .slot_idle           (slot_idle),
+      .slot_load           (id_dest_load_reg),
+      .slot_store          (slot_store),
+      .slot_register_write (id_dest_valid_reg & ~id_dest_load_reg),
+      .slot_acc_read       (slot_acc_read),
+      .slot_acc_read_index (slot_acc_read_index),
+      .slot_acc_write      (slot_acc_write),
+      .slot_acc_write_index(slot_acc_write_index),
+      .static_capable      (id_capable_reg),
+      .slot_forward_a      (slot_forward_a),
+      .slot_forward_b      (slot_forward_b),
+      .fmap_path           (fmap_path),
+      .unit_load_previous  (rr_load_reg),
+      .unit_select         (unit_select),
+      .unit_captured       (unit_captured),
+      .slot_capture        (slot_capture),
+      .slot_pending        (slot_pending),
+      .split               (split),
+      .first               (route_first),
+      .done                (route_done),
+      .path_wait           (route_wait),
+      .reroute             (route_reroute)
+  );
+
+  wire                route_step = route_first || (id_go && split);
+
+  // lanes, each a one-hot slot select; a capturing lane reads its own slot without executing
+  reg     [NU*NU-1:0] lane_select;
+  reg     [   NU-1:0] unit_execute;
+  reg     [ NU*3-1:0] unit_capture_slot;
+  integer             lane;
+  integer             from;
+
+  always @* begin
+    lane_select = unit_select;
+    unit_capture_slot = {NU * 3{1'b0}};
+    for (lane = 0; lane < NU; lane = lane + 1) begin
+      lane_select[lane*NU+lane] = unit_select[lane*NU+lane] || slot_capture[lane];
+      unit_execute[lane] = |unit_select[lane*NU+:NU];
+      for (from = 0; from < NU; from = from + 1) begin
+        if (unit_select[lane*NU+from]) begin
+          unit_capture_slot[lane*3+:3] = unit_capture_slot[lane*3+:3] | from[2:0];
+        end
       end
     end
-  endgenerate
+  end
 
-  reg     [        NU-1:0] unit_execute;
   reg     [  BUNDLE_W-1:0] unit_slot;
   reg     [     NU*32-1:0] unit_immediate;
   reg     [     NU*RW-1:0] unit_read_a;
@@ -327,7 +458,6 @@ module pg_decode #(
   reg     [        NU-1:0] unit_use_b;
   reg     [     NU*FW-1:0] unit_forward_a;
   reg     [     NU*FW-1:0] unit_forward_b;
-  reg     [        NU-1:0] unit_stall;
   reg     [        NU-1:0] unit_write;
   reg     [        NU-1:0] unit_load;
   reg     [        NU-1:0] unit_multiply;
@@ -340,7 +470,6 @@ module pg_decode #(
   integer                  y;
 
   always @* begin
-    unit_execute = {NU{1'b0}};
     unit_slot = {BUNDLE_W{1'b0}};
     unit_immediate = {NU * 32{1'b0}};
     unit_read_a = {NU * RW{1'b0}};
@@ -349,7 +478,6 @@ module pg_decode #(
     unit_use_b = {NU{1'b0}};
     unit_forward_a = {NU * FW{1'b0}};
     unit_forward_b = {NU * FW{1'b0}};
-    unit_stall = {NU{1'b0}};
     unit_write = {NU{1'b0}};
     unit_load = {NU{1'b0}};
     unit_multiply = {NU{1'b0}};
@@ -360,12 +488,11 @@ module pg_decode #(
     rewritten = {`PG_SLOT_W{1'b0}};
     for (x = 0; x < NU; x = x + 1) begin
       for (y = 0; y < NU; y = y + 1) begin
-        if (unit_select[x*NU+y]) begin
+        if (lane_select[x*NU+y]) begin
           rewritten = id_slot_reg[y*`PG_SLOT_W+:`PG_SLOT_W];
           if (slot_rewrite[y]) begin
             rewritten = {`PG_CLASS_ALU, `PG_ALU_MOVI, rewritten[25:16], 16'd0};
           end
-          unit_execute[x] = unit_execute[x] | id_execute_reg[y];
           unit_slot[x*`PG_SLOT_W+:`PG_SLOT_W] = unit_slot[x*`PG_SLOT_W+:`PG_SLOT_W] | rewritten;
           unit_immediate[x*32+:32] = unit_immediate[x*32+:32] | slot_immediate[y*32+:32];
           unit_read_a[x*RW+:RW] = unit_read_a[x*RW+:RW] | id_read_a_index_reg[y*RW+:RW];
@@ -383,46 +510,62 @@ module pg_decode #(
           unit_pred_index[x*PW+:PW] = unit_pred_index[x*PW+:PW] | id_pred_write_index_reg[y*PW+:PW];
         end
       end
+      // a delayed operation takes its captured operands, never a path
+      if (unit_captured[x]) begin
+        unit_forward_a[x*FW+:FW] = {FW{1'b0}};
+        unit_forward_b[x*FW+:FW] = {FW{1'b0}};
+      end
     end
 
-    // a unit that issued a load cannot write its port in the next issue cycle
-    for (x = 0; x < NU; x = x + 1) begin
-      unit_stall[x] = rr_load_reg[x] && unit_write[x] && !unit_load[x];
+    // only executing lanes are tracked in flight
+    unit_write = unit_write & unit_execute;
+    unit_load = unit_load & unit_execute;
+    unit_pred_write = unit_pred_write & unit_execute;
+  end
+
+  assign id_issue = route_done;
+  assign id_exception = id_go && id_valid_reg && !split && id_illegal_reg;
+  assign id_fault = id_go && id_valid_reg && !split && !id_illegal_reg && id_unrepairable_reg;
+  assign id_move = id_go && (!id_valid_reg || route_done);
+  assign id_stop = frontend_enable && stop_request && !split;
+  assign id_pc = id_pc_reg;
+
+  // control outcome, taken in the first issue cycle
+  wire branch_now = ctrl_taken && ((id_ctrl_op_reg == `PG_CTRL_BR) ||
+                                   (id_ctrl_op_reg == `PG_CTRL_CALL) ||
+                                   (id_ctrl_op_reg == `PG_CTRL_JR) ||
+                                   (id_ctrl_op_reg == `PG_CTRL_RETI));
+  wire [`PG_PC_W-1:0] target_now = (id_ctrl_op_reg == `PG_CTRL_JR) ? ctrl_read_data[`PG_PC_W-1:0] :
+                                   (id_ctrl_op_reg == `PG_CTRL_RETI) ? epc_reg : id_branch_target_reg;
+  wire setup_now = ctrl_taken && ((id_ctrl_op_reg == `PG_CTRL_LOOP) || ctrl_loopr);
+  wire [15:0] count_now = ctrl_loopr ? ctrl_read_data[15:0] : id_loop_count_reg;
+  wire halt_now = ctrl_taken && (id_ctrl_op_reg == `PG_CTRL_HALT);
+
+  always @(posedge clk) begin
+    if (route_first) begin
+      kept_branch_reg <= branch_now;
+      kept_target_reg <= target_now;
+      kept_setup_reg  <= setup_now;
+      kept_count_reg  <= count_now;
+      kept_halt_reg   <= halt_now;
     end
   end
 
-  wire id_stall = (|slot_stall_a) || (|slot_stall_b) || (|unit_stall) || ctrl_stall;
-
-  // stage progress
-  wire frontend_enable = !hold && !external_busy;
-  wire id_go = frontend_enable && !stop_request;
-
-  assign id_issue = id_go && id_valid_reg && !id_illegal_reg && !id_stall;
-  assign id_exception = id_go && id_valid_reg && id_illegal_reg;
-  assign id_move = id_go && (!id_valid_reg || (!id_illegal_reg && !id_stall));
-  assign id_stop = frontend_enable && stop_request;
-  assign id_pc = id_pc_reg;
-
-  // control outcome
-  assign id_branch = ctrl_taken && ((id_ctrl_op_reg == `PG_CTRL_BR) ||
-                                    (id_ctrl_op_reg == `PG_CTRL_CALL) ||
-                                    (id_ctrl_op_reg == `PG_CTRL_JR) ||
-                                    (id_ctrl_op_reg == `PG_CTRL_RETI));
-  assign id_branch_target = (id_ctrl_op_reg == `PG_CTRL_JR) ? ctrl_read_data[`PG_PC_W-1:0] :
-                            (id_ctrl_op_reg == `PG_CTRL_RETI) ? epc_reg : id_branch_target_reg;
-  assign id_setup = ctrl_taken && ((id_ctrl_op_reg == `PG_CTRL_LOOP) || ctrl_loopr);
+  assign id_branch = split ? kept_branch_reg : branch_now;
+  assign id_branch_target = split ? kept_target_reg : target_now;
+  assign id_setup = split ? kept_setup_reg : setup_now;
   assign id_setup_level = id_loop_level_reg;
-  assign id_setup_count = ctrl_loopr ? ctrl_read_data[15:0] : id_loop_count_reg;
+  assign id_setup_count = split ? kept_count_reg : count_now;
   assign id_setup_start = id_return_reg;
   assign id_setup_end = id_loop_end_reg;
-  assign id_halt = ctrl_taken && (id_ctrl_op_reg == `PG_CTRL_HALT);
+  assign id_halt = split ? kept_halt_reg : halt_now;
 
   // issue packet
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid_reg <= {NU{1'b0}};
     end else if (!hold) begin
-      issue_valid_reg <= id_issue ? unit_execute : {NU{1'b0}};
+      issue_valid_reg <= route_step ? unit_execute : {NU{1'b0}};
     end
   end
 
@@ -431,12 +574,28 @@ module pg_decode #(
     if (!rst_n) begin
       issue_bundle_valid_reg <= 1'b0;
     end else begin
-      issue_bundle_valid_reg <= id_issue;
+      issue_bundle_valid_reg <= route_first;
     end
   end
 
   always @(posedge clk) begin
-    if (id_issue) begin
+    if (!rst_n) begin
+      issue_capture_reg  <= {NU{1'b0}};
+      issue_captured_reg <= {NU{1'b0}};
+    end else if (!hold) begin
+      issue_capture_reg  <= slot_capture;
+      issue_captured_reg <= unit_captured;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (route_step) begin
+      issue_capture_slot_reg <= unit_capture_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (route_step) begin
       issue_slot_reg      <= unit_slot;
       issue_imm_reg       <= unit_immediate;
       issue_read_a_reg    <= unit_read_a;
@@ -460,6 +619,9 @@ module pg_decode #(
   assign issue_forward_b    = issue_forward_b_reg;
   assign issue_bundle_valid = issue_bundle_valid_reg;
   assign issue_pc           = issue_pc_reg;
+  assign issue_capture      = issue_capture_reg;
+  assign issue_captured     = issue_captured_reg;
+  assign issue_capture_slot = issue_capture_slot_reg;
 
   // in-flight destinations
   always @(posedge clk) begin
@@ -474,8 +636,8 @@ module pg_decode #(
       ex3_valid_reg      <= {NU{1'b0}};
       ex3_write_reg      <= {NU{1'b0}};
     end else if (!hold) begin
-      rr_write_reg       <= id_issue ? unit_write : {NU{1'b0}};
-      rr_pred_write_reg  <= id_issue ? unit_pred_write : {NU{1'b0}};
+      rr_write_reg       <= unit_write;
+      rr_pred_write_reg  <= unit_pred_write;
       ex1_valid_reg      <= issue_valid_reg;
       ex1_write_reg      <= rr_write_reg;
       ex1_pred_write_reg <= rr_pred_write_reg;
@@ -492,7 +654,7 @@ module pg_decode #(
       ex1_load_reg <= {NU{1'b0}};
       ex2_load_reg <= {NU{1'b0}};
     end else if (!hold) begin
-      rr_load_reg  <= id_issue ? unit_load : {NU{1'b0}};
+      rr_load_reg  <= unit_load;
       ex1_load_reg <= rr_load_reg;
       ex2_load_reg <= ex1_load_reg;
     end
@@ -521,10 +683,10 @@ module pg_decode #(
       cause_reg     <= `PG_CAUSE_NONE;
       exception_reg <= 1'b0;
     end else begin
-      exception_reg <= id_exception;
-      if (id_exception) begin
+      exception_reg <= id_exception || id_fault;
+      if (id_exception || id_fault) begin
         epc_reg   <= id_pc_reg;
-        cause_reg <= `PG_CAUSE_ILLEGAL;
+        cause_reg <= id_exception ? `PG_CAUSE_ILLEGAL : `PG_CAUSE_UNREPAIR;
       end
     end
   end
@@ -534,14 +696,28 @@ module pg_decode #(
   assign core_cause = cause_reg;
 
   // performance counters
-  wire waiting = id_valid_reg && !hold && !id_issue && !id_exception && !id_stop;
+  wire fallback = route_wait || (id_go && split);
+  wire waiting = id_valid_reg && !hold && !route_first && !fallback && !id_exception && !id_fault &&
+      !id_stop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cycles_reg    <= 32'd0;
       bundles_reg   <= 32'd0;
       interlock_reg <= 32'd0;
+      reroutes_reg  <= 32'd0;
+      fallback_reg  <= 32'd0;
+      unmarked_reg  <= 32'd0;
     end else begin
+      if (route_reroute) begin
+        reroutes_reg <= reroutes_reg + 1'b1;
+      end
+      if (fallback) begin
+        fallback_reg <= fallback_reg + 1'b1;
+      end
+      if (fallback && !id_mark_reg) begin
+        unmarked_reg <= unmarked_reg + 1'b1;
+      end
       if (running) begin
         cycles_reg <= cycles_reg + 1'b1;
       end
@@ -557,5 +733,8 @@ module pg_decode #(
   assign perf_cycles = cycles_reg;
   assign perf_bundles = bundles_reg;
   assign perf_interlock = interlock_reg;
+  assign perf_reroutes = reroutes_reg;
+  assign perf_fallback = fallback_reg;
+  assign perf_fallback_unmarked = unmarked_reg;
 
 endmodule

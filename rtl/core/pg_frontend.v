@@ -21,6 +21,13 @@ module pg_frontend #(
     output wire [31:0] perf_cycles,
     output wire [31:0] perf_bundles,
     output wire [31:0] perf_interlock,
+    input wire [NUM_UNITS*3-1:0] fmap_op,
+    input wire [NUM_UNITS*2-1:0] fmap_mux,
+    input wire [NUM_UNITS*NUM_UNITS*4-1:0] fmap_path,
+    input wire router_delay_only,
+    output wire [31:0] perf_reroutes,
+    output wire [31:0] perf_fallback,
+    output wire [31:0] perf_fallback_unmarked,
     input wire hold,
     output wire [NUM_UNITS-1:0] issue_valid,
     output wire [NUM_UNITS*`PG_SLOT_W-1:0] issue_slot,
@@ -31,6 +38,9 @@ module pg_frontend #(
     output wire [NUM_UNITS-1:0] issue_use_b,
     output wire [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_a,
     output wire [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_b,
+    output wire [NUM_UNITS-1:0] issue_capture,
+    output wire [NUM_UNITS-1:0] issue_captured,
+    output wire [NUM_UNITS*3-1:0] issue_capture_slot,
     output wire issue_bundle_valid,
     output wire [`PG_PC_W-1:0] issue_pc,
     input wire [`PG_NUM_PREDS-1:0] pred_state,
@@ -63,10 +73,7 @@ module pg_frontend #(
   wire                                if2_valid;
   wire [                `PG_PC_W-1:0] if2_pc;
   wire [                BUNDLE_W-1:0] if2_bundle;
-  // the mark travels with the bundle for the router's delay-only fallback, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                if2_mark;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [               NUM_UNITS-1:0] pre_execute;
   wire [               NUM_UNITS-1:0] pre_mfsr;
@@ -83,6 +90,8 @@ module pg_frontend #(
   wire [NUM_UNITS*`PG_PRED_IDX_W-1:0] pre_pred_write_index;
   wire [            NUM_UNITS*32-1:0] pre_immediate;
   wire                                pre_illegal;
+  wire [     NUM_UNITS*NUM_UNITS-1:0] pre_capable;
+  wire                                pre_unrepairable;
   wire                                pre_ctrl_valid;
   wire [                         2:0] pre_ctrl_op;
   wire [                `PG_PC_W-1:0] pre_branch_target;
@@ -94,6 +103,7 @@ module pg_frontend #(
   wire                                id_move;
   wire                                id_issue;
   wire                                id_exception;
+  wire                                id_fault;
   wire                                id_stop;
   wire [                `PG_PC_W-1:0] id_pc;
   wire                                id_branch;
@@ -159,7 +169,7 @@ module pg_frontend #(
       .id_move         (id_move),
       .id_issue        (id_issue),
       .id_exception    (id_exception),
-      .id_stop         (id_stop),
+      .id_stop         (id_stop || id_fault),
       .id_pc           (id_pc),
       .id_branch       (id_branch),
       .id_branch_target(id_branch_target),
@@ -205,77 +215,113 @@ module pg_frontend #(
       .loop_count      (pre_loop_count)
   );
 
+  // operation class of every slot
+  wire [NUM_UNITS*`PG_CLASS_W-1:0] if2_class;
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_UNITS; s = s + 1) begin : g_class
+      assign if2_class[s*`PG_CLASS_W+:`PG_CLASS_W] = if2_bundle[s*`PG_SLOT_W+29+:`PG_CLASS_W];
+    end
+  endgenerate
+
+  pg_capability #(
+      .NUM_UNITS(NUM_UNITS),
+      .UNIT_OPS (UNIT_OPS)
+  ) u_capability (
+      .slot_class    (if2_class),
+      .slot_execute  (pre_execute),
+      .read_a_valid  (pre_read_a_valid),
+      .read_b_valid  (pre_read_b_valid),
+      .fmap_op       (fmap_op),
+      .fmap_mux      (fmap_mux),
+      .static_capable(pre_capable),
+      .unrepairable  (pre_unrepairable)
+  );
+
   pg_decode #(
       .CORE_ID  (CORE_ID),
       .NUM_UNITS(NUM_UNITS)
   ) u_decode (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .hold                (hold),
-      .external_busy       (external_busy),
-      .running             (core_running),
-      .core_task_id        (core_task_id),
-      .if2_valid           (if2_valid),
-      .if2_pc              (if2_pc),
-      .if2_bundle          (if2_bundle),
-      .pre_execute         (pre_execute),
-      .pre_mfsr            (pre_mfsr),
-      .pre_predicated      (pre_predicated),
-      .pre_dest_valid      (pre_dest_valid),
-      .pre_dest_index      (pre_dest_index),
-      .pre_dest_load       (pre_dest_load),
-      .pre_dest_multiply   (pre_dest_multiply),
-      .pre_read_a_valid    (pre_read_a_valid),
-      .pre_read_a_index    (pre_read_a_index),
-      .pre_read_b_valid    (pre_read_b_valid),
-      .pre_read_b_index    (pre_read_b_index),
-      .pre_pred_write_valid(pre_pred_write_valid),
-      .pre_pred_write_index(pre_pred_write_index),
-      .pre_immediate       (pre_immediate),
-      .pre_illegal         (pre_illegal),
-      .pre_ctrl_valid      (pre_ctrl_valid),
-      .pre_ctrl_op         (pre_ctrl_op),
-      .pre_branch_target   (pre_branch_target),
-      .pre_return_address  (pre_return_address),
-      .pre_loop_end        (pre_loop_end),
-      .pre_loop_level      (pre_loop_level),
-      .pre_loop_count      (pre_loop_count),
-      .flush               (flush),
-      .stop_request        (stop_request),
-      .id_move             (id_move),
-      .id_issue            (id_issue),
-      .id_exception        (id_exception),
-      .id_stop             (id_stop),
-      .id_pc               (id_pc),
-      .id_branch           (id_branch),
-      .id_branch_target    (id_branch_target),
-      .id_setup            (id_setup),
-      .id_setup_level      (id_setup_level),
-      .id_setup_count      (id_setup_count),
-      .id_setup_start      (id_setup_start),
-      .id_setup_end        (id_setup_end),
-      .id_halt             (id_halt),
-      .pipeline_empty      (pipeline_empty),
-      .pred_state          (pred_state),
-      .ctrl_read_addr      (ctrl_read_addr),
-      .ctrl_read_data      (ctrl_read_data),
-      .issue_valid         (issue_valid),
-      .issue_slot          (issue_slot),
-      .issue_imm           (issue_imm),
-      .issue_read_a        (issue_read_a),
-      .issue_read_b        (issue_read_b),
-      .issue_use_a         (issue_use_a),
-      .issue_use_b         (issue_use_b),
-      .issue_forward_a     (issue_forward_a),
-      .issue_forward_b     (issue_forward_b),
-      .issue_bundle_valid  (issue_bundle_valid),
-      .issue_pc            (issue_pc),
-      .core_exception      (core_exception),
-      .core_epc            (core_epc),
-      .core_cause          (core_cause),
-      .perf_cycles         (perf_cycles),
-      .perf_bundles        (perf_bundles),
-      .perf_interlock      (perf_interlock)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .hold                  (hold),
+      .external_busy         (external_busy),
+      .running               (core_running),
+      .core_task_id          (core_task_id),
+      .if2_valid             (if2_valid),
+      .if2_pc                (if2_pc),
+      .if2_bundle            (if2_bundle),
+      .pre_execute           (pre_execute),
+      .pre_mfsr              (pre_mfsr),
+      .pre_predicated        (pre_predicated),
+      .pre_dest_valid        (pre_dest_valid),
+      .pre_dest_index        (pre_dest_index),
+      .pre_dest_load         (pre_dest_load),
+      .pre_dest_multiply     (pre_dest_multiply),
+      .pre_read_a_valid      (pre_read_a_valid),
+      .pre_read_a_index      (pre_read_a_index),
+      .pre_read_b_valid      (pre_read_b_valid),
+      .pre_read_b_index      (pre_read_b_index),
+      .pre_pred_write_valid  (pre_pred_write_valid),
+      .pre_pred_write_index  (pre_pred_write_index),
+      .pre_immediate         (pre_immediate),
+      .pre_illegal           (pre_illegal),
+      .pre_ctrl_valid        (pre_ctrl_valid),
+      .pre_ctrl_op           (pre_ctrl_op),
+      .pre_branch_target     (pre_branch_target),
+      .pre_return_address    (pre_return_address),
+      .pre_loop_end          (pre_loop_end),
+      .pre_loop_level        (pre_loop_level),
+      .pre_loop_count        (pre_loop_count),
+      .pre_capable           (pre_capable),
+      .pre_unrepairable      (pre_unrepairable),
+      .if2_mark              (if2_mark),
+      .fmap_path             (fmap_path),
+      .router_delay_only     (router_delay_only),
+      .flush                 (flush),
+      .stop_request          (stop_request),
+      .id_move               (id_move),
+      .id_issue              (id_issue),
+      .id_exception          (id_exception),
+      .id_fault              (id_fault),
+      .id_stop               (id_stop),
+      .id_pc                 (id_pc),
+      .id_branch             (id_branch),
+      .id_branch_target      (id_branch_target),
+      .id_setup              (id_setup),
+      .id_setup_level        (id_setup_level),
+      .id_setup_count        (id_setup_count),
+      .id_setup_start        (id_setup_start),
+      .id_setup_end          (id_setup_end),
+      .id_halt               (id_halt),
+      .pipeline_empty        (pipeline_empty),
+      .pred_state            (pred_state),
+      .ctrl_read_addr        (ctrl_read_addr),
+      .ctrl_read_data        (ctrl_read_data),
+      .issue_valid           (issue_valid),
+      .issue_slot            (issue_slot),
+      .issue_imm             (issue_imm),
+      .issue_read_a          (issue_read_a),
+      .issue_read_b          (issue_read_b),
+      .issue_use_a           (issue_use_a),
+      .issue_use_b           (issue_use_b),
+      .issue_forward_a       (issue_forward_a),
+      .issue_forward_b       (issue_forward_b),
+      .issue_capture         (issue_capture),
+      .issue_captured        (issue_captured),
+      .issue_capture_slot    (issue_capture_slot),
+      .issue_bundle_valid    (issue_bundle_valid),
+      .issue_pc              (issue_pc),
+      .core_exception        (core_exception),
+      .core_epc              (core_epc),
+      .core_cause            (core_cause),
+      .perf_cycles           (perf_cycles),
+      .perf_bundles          (perf_bundles),
+      .perf_interlock        (perf_interlock),
+      .perf_reroutes         (perf_reroutes),
+      .perf_fallback         (perf_fallback),
+      .perf_fallback_unmarked(perf_fallback_unmarked)
   );
 
 endmodule

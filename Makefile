@@ -15,6 +15,7 @@ include tools/tools.mk
 -include dv/dv.mk
 include dv/unit/unit.mk
 include dv/mutants/mutants.mk
+include dv/model/selftest.mk
 
 # unit testbenches run with the top-level suite
 test: unit

@@ -16,6 +16,11 @@ rtl/core/pg_regfile.v
 rtl/core/pg_predfile.v
 rtl/core/pg_accfile.v
 rtl/core/pg_exec.v
+rtl/core/pg_misr.v
+rtl/core/pg_selftest_signatures.v
+rtl/core/pg_selftest_pattern.v
+rtl/core/pg_selftest_bus.v
+rtl/core/pg_selftest.v
 rtl/core/pg_loop_next.v
 rtl/core/pg_ptcm.v
 rtl/core/pg_fetch.v

@@ -142,24 +142,50 @@ module pg_core #(
   wire [             2*RW-1:0] load_rd;
   wire [             2*32-1:0] load_data;
 
-  // placeholders until the router and the self-test unit are connected
+  // placeholders until the router is connected
   assign perf_reroutes = 32'd0;
   assign perf_fallback = 32'd0;
   assign perf_fallback_unmarked = 32'd0;
-  assign selftest_busy = 1'b0;
-  assign selftest_done = 1'b0;
-  assign diag_done = 1'b0;
-  assign selftest_cycles = 32'd0;
-  assign guard_done = 1'b0;
-  assign guard_port_pass = 1'b0;
-  assign m_test_req_valid = 1'b0;
-  assign m_test_req_addr = {`PG_BUS_AW{1'b0}};
-  assign m_test_req_write = 1'b0;
-  assign m_test_req_len = {`PG_BUS_LEN_W{1'b0}};
-  assign m_test_req_last = 1'b1;
-  assign m_test_req_wdata = {`PG_BUS_DW{1'b0}};
-  assign m_test_req_wstrb = {`PG_BUS_SW{1'b0}};
-  assign m_test_rsp_ready = 1'b1;
+
+  // split-bundle capture fields, driven by decode once the router splits bundles
+  wire [           NU-1:0] issue_capture = {NU{1'b0}};
+  wire [           NU-1:0] issue_captured = {NU{1'b0}};
+  wire [         NU*3-1:0] issue_capture_slot = {(NU * 3) {1'b0}};
+
+  // self-test issue packet and test fields
+  wire                     test_mode;
+  wire [           NU-1:0] test_issue_valid;
+  wire [NU*`PG_SLOT_W-1:0] test_issue_slot;
+  wire [        NU*32-1:0] test_issue_imm;
+  wire [           NU-1:0] test_issue_use_a;
+  wire [           NU-1:0] test_issue_use_b;
+  wire [      NU*2*NU-1:0] test_issue_forward_a;
+  wire [      NU*2*NU-1:0] test_issue_forward_b;
+  wire [        NU*32-1:0] test_operand_a;
+  wire [        NU*32-1:0] test_operand_b;
+  wire                     test_acc_load;
+  wire [    `PG_ACC_W-1:0] test_acc_value;
+  wire [`PG_OBSERVE_W-1:0] test_observe_select;
+  wire [           NU-1:0] test_observe_valid;
+  wire [NU*`PG_MISR_W-1:0] test_observe_value;
+
+  // the fault map that diagnosis found, also written to the repair block over the bus
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         NU*3-1:0] diag_fmap_op;
+  wire [         NU*2-1:0] diag_fmap_mux;
+  wire [      NU*NU*4-1:0] diag_fmap_path;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // issue packet into the execution cluster
+  wire [           NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
+  wire [NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
+  wire [        NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
+  wire [           NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
+  wire [           NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
+  wire [      NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
+  wire [      NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
+  wire [           NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
+  wire [           NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
 
   pg_frontend #(
       .CORE_ID  (CORE_ID),
@@ -217,40 +243,100 @@ module pg_core #(
       .NUM_REGS (NUM_REGS),
       .UNIT_OPS (UNIT_OPS)
   ) u_exec (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .hold             (hold),
-      .issue_valid      (issue_unit_valid),
-      .issue_slot       (issue_slot),
-      .issue_imm        (issue_imm),
-      .issue_read_a     (issue_read_a),
-      .issue_read_b     (issue_read_b),
-      .issue_use_a      (issue_use_a),
-      .issue_use_b      (issue_use_b),
-      .issue_forward_a  (issue_forward_a),
-      .issue_forward_b  (issue_forward_b),
-      .pred_state       (pred_state),
-      .ctrl_read_addr   (ctrl_read_addr),
-      .ctrl_read_data   (ctrl_read_data),
-      .mem_valid        (mem_valid),
-      .mem_op           (mem_op),
-      .mem_base         (mem_base),
-      .mem_offset       (mem_offset),
-      .mem_store_data   (mem_store_data),
-      .mem_rd           (mem_rd),
-      .load_valid       (load_valid),
-      .load_rd          (load_rd),
-      .load_data        (load_data),
-      .rf_write_enable  (rf_write_enable),
-      .rf_write_addr    (rf_write_addr),
-      .rf_write_data    (rf_write_data),
-      .rf_write_load    (rf_write_load),
-      .pred_write_enable(pred_write_enable),
-      .pred_write_index (pred_write_index),
-      .pred_write_value (pred_write_value),
-      .acc_write_enable (acc_write_enable),
-      .acc_write_index  (acc_write_index),
-      .acc_write_value  (acc_write_value)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .hold               (hold),
+      .issue_valid        (exec_valid),
+      .issue_slot         (exec_slot),
+      .issue_imm          (exec_imm),
+      .issue_read_a       (issue_read_a),
+      .issue_read_b       (issue_read_b),
+      .issue_use_a        (exec_use_a),
+      .issue_use_b        (exec_use_b),
+      .issue_forward_a    (exec_forward_a),
+      .issue_forward_b    (exec_forward_b),
+      .issue_capture      (exec_capture),
+      .issue_captured     (exec_captured),
+      .issue_capture_slot (issue_capture_slot),
+      .test_mode          (test_mode),
+      .test_operand_a     (test_operand_a),
+      .test_operand_b     (test_operand_b),
+      .test_acc_load      (test_acc_load),
+      .test_acc_value     (test_acc_value),
+      .test_observe_select(test_observe_select),
+      .test_observe_valid (test_observe_valid),
+      .test_observe_value (test_observe_value),
+      .pred_state         (pred_state),
+      .ctrl_read_addr     (ctrl_read_addr),
+      .ctrl_read_data     (ctrl_read_data),
+      .mem_valid          (mem_valid),
+      .mem_op             (mem_op),
+      .mem_base           (mem_base),
+      .mem_offset         (mem_offset),
+      .mem_store_data     (mem_store_data),
+      .mem_rd             (mem_rd),
+      .load_valid         (load_valid),
+      .load_rd            (load_rd),
+      .load_data          (load_data),
+      .rf_write_enable    (rf_write_enable),
+      .rf_write_addr      (rf_write_addr),
+      .rf_write_data      (rf_write_data),
+      .rf_write_load      (rf_write_load),
+      .pred_write_enable  (pred_write_enable),
+      .pred_write_index   (pred_write_index),
+      .pred_write_value   (pred_write_value),
+      .acc_write_enable   (acc_write_enable),
+      .acc_write_index    (acc_write_index),
+      .acc_write_value    (acc_write_value)
+  );
+
+  pg_selftest #(
+      .CORE_ID  (CORE_ID),
+      .NUM_UNITS(NUM_UNITS),
+      .UNIT_OPS (UNIT_OPS)
+  ) u_selftest (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .hold               (hold),
+      .start              (selftest_start),
+      .busy               (selftest_busy),
+      .done               (selftest_done),
+      .diag_done          (diag_done),
+      .cycles             (selftest_cycles),
+      .guard_start        (guard_start),
+      .guard_done         (guard_done),
+      .guard_port_pass    (guard_port_pass),
+      .test_mode          (test_mode),
+      .issue_valid        (test_issue_valid),
+      .issue_slot         (test_issue_slot),
+      .issue_imm          (test_issue_imm),
+      .issue_use_a        (test_issue_use_a),
+      .issue_use_b        (test_issue_use_b),
+      .issue_forward_a    (test_issue_forward_a),
+      .issue_forward_b    (test_issue_forward_b),
+      .test_operand_a     (test_operand_a),
+      .test_operand_b     (test_operand_b),
+      .test_acc_load      (test_acc_load),
+      .test_acc_value     (test_acc_value),
+      .test_observe_select(test_observe_select),
+      .test_observe_valid (test_observe_valid),
+      .test_observe_value (test_observe_value),
+      .fmap_op            (diag_fmap_op),
+      .fmap_mux           (diag_fmap_mux),
+      .fmap_path          (diag_fmap_path),
+      .m_test_req_valid   (m_test_req_valid),
+      .m_test_req_ready   (m_test_req_ready),
+      .m_test_req_addr    (m_test_req_addr),
+      .m_test_req_write   (m_test_req_write),
+      .m_test_req_len     (m_test_req_len),
+      .m_test_req_last    (m_test_req_last),
+      .m_test_req_wdata   (m_test_req_wdata),
+      .m_test_req_wstrb   (m_test_req_wstrb),
+      .m_test_rsp_valid   (m_test_rsp_valid),
+      .m_test_rsp_ready   (m_test_rsp_ready),
+      .m_test_rsp_rdata   (m_test_rsp_rdata),
+      .m_test_rsp_err     (m_test_rsp_err),
+      .m_test_rsp_last    (m_test_rsp_last)
   );
 
   pg_lsu #(

@@ -17,6 +17,17 @@ module pg_exec #(
     input wire [NUM_UNITS-1:0] issue_use_b,
     input wire [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_a,
     input wire [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_b,
+    input wire [NUM_UNITS-1:0] issue_capture,
+    input wire [NUM_UNITS-1:0] issue_captured,
+    input wire [NUM_UNITS*3-1:0] issue_capture_slot,
+    input wire test_mode,
+    input wire [NUM_UNITS*32-1:0] test_operand_a,
+    input wire [NUM_UNITS*32-1:0] test_operand_b,
+    input wire test_acc_load,
+    input wire [`PG_ACC_W-1:0] test_acc_value,
+    input wire [`PG_OBSERVE_W-1:0] test_observe_select,
+    output wire [NUM_UNITS-1:0] test_observe_valid,
+    output wire [NUM_UNITS*`PG_MISR_W-1:0] test_observe_value,
     output wire [`PG_NUM_PREDS-1:0] pred_state,
     input wire [`PG_REG_IDX_W-1:0] ctrl_read_addr,
     output wire [31:0] ctrl_read_data,
@@ -43,6 +54,7 @@ module pg_exec #(
 
   localparam LSU_BASE = NUM_UNITS - 2;
   localparam FORWARD_W = 2 * NUM_UNITS;
+  localparam CAPTURE_SLOT_W = 3;
 
   // register read in rr
   wire [NUM_UNITS*32-1:0] read_a_data;
@@ -88,6 +100,14 @@ module pg_exec #(
   reg [NUM_UNITS*32-1:0] ex1_imm_reg;
   reg [NUM_UNITS*32-1:0] ex1_read_a_reg;
   reg [NUM_UNITS*32-1:0] ex1_read_b_reg;
+  reg [NUM_UNITS-1:0] ex1_use_a_reg;
+  reg [NUM_UNITS-1:0] ex1_use_b_reg;
+  reg [NUM_UNITS-1:0] ex1_capture_reg;
+  reg [NUM_UNITS-1:0] ex1_captured_reg;
+  reg [NUM_UNITS*CAPTURE_SLOT_W-1:0] ex1_capture_slot_reg;
+  reg ex1_test_acc_load_reg;
+  reg [`PG_ACC_W-1:0] ex1_test_acc_value_reg;
+  reg [`PG_OBSERVE_W-1:0] observe_select_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,19 +115,40 @@ module pg_exec #(
       ex1_slot_reg <= {(NUM_UNITS * `PG_SLOT_W) {1'b0}};
       ex1_forward_a_reg <= {(NUM_UNITS * FORWARD_W) {1'b0}};
       ex1_forward_b_reg <= {(NUM_UNITS * FORWARD_W) {1'b0}};
+      ex1_use_a_reg <= {NUM_UNITS{1'b0}};
+      ex1_use_b_reg <= {NUM_UNITS{1'b0}};
+      ex1_capture_reg <= {NUM_UNITS{1'b0}};
+      ex1_captured_reg <= {NUM_UNITS{1'b0}};
+      ex1_capture_slot_reg <= {(NUM_UNITS * CAPTURE_SLOT_W) {1'b0}};
+      ex1_test_acc_load_reg <= 1'b0;
+      observe_select_reg <= `PG_OBSERVE_ALU;
     end else if (!hold) begin
       ex1_valid_reg <= issue_valid;
       ex1_slot_reg <= issue_slot;
       ex1_forward_a_reg <= issue_forward_a & use_a_mask;
       ex1_forward_b_reg <= issue_forward_b & use_b_mask;
+      ex1_use_a_reg <= issue_use_a;
+      ex1_use_b_reg <= issue_use_b;
+      ex1_capture_reg <= issue_capture;
+      ex1_captured_reg <= issue_captured;
+      ex1_capture_slot_reg <= issue_capture_slot;
+      ex1_test_acc_load_reg <= test_acc_load;
+      observe_select_reg <= test_observe_select;
+    end
+  end
+
+  // test operands replace the register-file read data at the mux input
+  always @(posedge clk) begin
+    if (!hold) begin
+      ex1_imm_reg <= issue_imm;
+      ex1_read_a_reg <= test_mode ? test_operand_a : read_a_data;
+      ex1_read_b_reg <= test_mode ? test_operand_b : read_b_data;
     end
   end
 
   always @(posedge clk) begin
-    if (!hold) begin
-      ex1_imm_reg <= issue_imm;
-      ex1_read_a_reg <= read_a_data;
-      ex1_read_b_reg <= read_b_data;
+    if (!hold && test_acc_load) begin
+      ex1_test_acc_value_reg <= test_acc_value;
     end
   end
 
@@ -124,6 +165,18 @@ module pg_exec #(
   wire [NUM_UNITS*`PG_ACC_IDX_W-1:0] acc_read_index;
   wire [NUM_UNITS*`PG_ACC_W-1:0] acc_read_data;
 
+  // capture network outputs and capture registers, one set per slot
+  wire [NUM_UNITS*32-1:0] clean_a;
+  wire [NUM_UNITS*32-1:0] clean_b;
+  wire [NUM_UNITS-1:0] clean_pred;
+  reg [NUM_UNITS*32-1:0] capture_a_reg;
+  reg [NUM_UNITS*32-1:0] capture_b_reg;
+  reg [NUM_UNITS-1:0] capture_pred_reg;
+
+  // observation
+  wire [NUM_UNITS-1:0] observe_valid_next;
+  wire [NUM_UNITS*`PG_MISR_W-1:0] observe_value_next;
+
   generate
     for (u = 0; u < NUM_UNITS; u = u + 1) begin : g_unit
       wire [`PG_SLOT_W-1:0] slot = ex1_slot_reg[u*`PG_SLOT_W+:`PG_SLOT_W];
@@ -131,12 +184,49 @@ module pg_exec #(
       wire [31:0] operand_b_mux;
       wire [1:0] network_hit;
       wire [2*32-1:0] network_value;
+      wire [2*32-1:0] clean_value;
+      wire [31:0] register_a;
+      wire [31:0] register_b;
+      wire predicate_pass;
+      wire [`PG_MISR_W-1:0] observe_alu;
+      wire [`PG_MISR_W-1:0] observe_shift;
+      wire observe_mac_valid;
+      wire [`PG_MISR_W-1:0] observe_mac;
+      reg [31:0] captured_a;
+      reg [31:0] captured_b;
+      reg captured_pred;
+      integer source;
       wire load_valid_unit;
       wire [`PG_REG_IDX_W-1:0] load_rd_unit;
       wire [31:0] load_data_unit;
 
       // predicate test, reading the file after the previous bundle's compares
-      assign execute[u] = ex1_valid_reg[u] && (pred_state[slot[`PG_F_PRED]] != slot[`PG_F_PSENSE]);
+      assign clean_pred[u] = pred_state[slot[`PG_F_PRED]] != slot[`PG_F_PSENSE];
+      assign predicate_pass = ex1_captured_reg[u] ? captured_pred : clean_pred[u];
+      assign execute[u] = ex1_valid_reg[u] && predicate_pass;
+
+      // a delayed operation takes the capture registers of its slot
+      always @* begin
+        captured_a = 32'd0;
+        captured_b = 32'd0;
+        captured_pred = 1'b0;
+        for (source = 0; source < NUM_UNITS; source = source + 1) begin
+          if (ex1_capture_slot_reg[u*CAPTURE_SLOT_W+:CAPTURE_SLOT_W] == source[CAPTURE_SLOT_W-1:0]) begin
+            captured_a = captured_a | capture_a_reg[source*32+:32];
+            captured_b = captured_b | capture_b_reg[source*32+:32];
+            captured_pred = captured_pred | capture_pred_reg[source];
+          end
+        end
+      end
+
+      assign register_a = ex1_captured_reg[u] ? captured_a : ex1_read_a_reg[u*32+:32];
+      assign register_b = ex1_captured_reg[u] ? captured_b : ex1_read_b_reg[u*32+:32];
+
+      // checker nets
+      // verilator lint_off UNUSEDSIGNAL
+      wire operand_a_used = ex1_valid_reg[u] && ex1_use_a_reg[u];
+      wire operand_b_used = ex1_valid_reg[u] && ex1_use_b_reg[u];
+      // verilator lint_on UNUSEDSIGNAL
 
       // forwarding network, one net per producer and path
       for (k = 0; k < 2; k = k + 1) begin : g_operand
@@ -148,14 +238,24 @@ module pg_exec #(
         wire [NUM_UNITS*32-1:0] result_term;
         wire [NUM_UNITS*32-1:0] core_term;
         wire [NUM_UNITS*32-1:0] load_term;
+        wire [NUM_UNITS*32-1:0] clean_result_term;
+        wire [NUM_UNITS*32-1:0] clean_core_term;
+        wire [NUM_UNITS*32-1:0] clean_load_term;
         reg [31:0] result_select;
         reg [31:0] core_select;
         reg [31:0] load_select;
+        reg [31:0] clean_result_select;
+        reg [31:0] clean_core_select;
+        reg [31:0] clean_load_select;
         integer producer;
 
         for (p = 0; p < NUM_UNITS; p = p + 1) begin : g_producer
           wire [31:0] result_path = result_value[p*32+:32];
           wire [31:0] writeback_path = writeback_value[p*32+:32];
+          // verilator lint_off UNUSEDSIGNAL
+          wire result_selected = ex1_valid_reg[u] && forward[p];
+          wire writeback_selected = ex1_valid_reg[u] && forward[NUM_UNITS+p];
+          // verilator lint_on UNUSEDSIGNAL
 
           assign result_hit[p] = forward[p] && result_wrote[p];
           assign core_hit[p] = forward[NUM_UNITS+p] && writeback_wrote[p] && !writeback_load[p];
@@ -163,16 +263,27 @@ module pg_exec #(
           assign result_term[p*32+:32] = result_path & {32{result_hit[p]}};
           assign core_term[p*32+:32] = writeback_path & {32{core_hit[p]}};
           assign load_term[p*32+:32] = writeback_path & {32{load_hit[p]}};
+
+          // the capture network reads the producer registers, never the path nets
+          assign clean_result_term[p*32+:32] = result_value[p*32+:32] & {32{result_hit[p]}};
+          assign clean_core_term[p*32+:32] = writeback_value[p*32+:32] & {32{core_hit[p]}};
+          assign clean_load_term[p*32+:32] = writeback_value[p*32+:32] & {32{load_hit[p]}};
         end
 
         always @* begin
           result_select = 32'd0;
-          core_select   = 32'd0;
-          load_select   = 32'd0;
+          core_select = 32'd0;
+          load_select = 32'd0;
+          clean_result_select = 32'd0;
+          clean_core_select = 32'd0;
+          clean_load_select = 32'd0;
           for (producer = 0; producer < NUM_UNITS; producer = producer + 1) begin
             result_select = result_select | result_term[producer*32+:32];
-            core_select   = core_select | core_term[producer*32+:32];
-            load_select   = load_select | load_term[producer*32+:32];
+            core_select = core_select | core_term[producer*32+:32];
+            load_select = load_select | load_term[producer*32+:32];
+            clean_result_select = clean_result_select | clean_result_term[producer*32+:32];
+            clean_core_select = clean_core_select | clean_core_term[producer*32+:32];
+            clean_load_select = clean_load_select | clean_load_term[producer*32+:32];
           end
         end
 
@@ -180,11 +291,49 @@ module pg_exec #(
         assign network_hit[k] = |{result_hit, core_hit, load_hit};
         assign network_value[k*32+:32] = (|result_hit) ? result_select :
             (|core_hit) ? core_select : load_select;
+        assign clean_value[k*32+:32] = (|result_hit) ? clean_result_select :
+            (|core_hit) ? clean_core_select : clean_load_select;
       end
 
       // read-port muxes
-      assign operand_a_mux = network_hit[0] ? network_value[31:0] : ex1_read_a_reg[u*32+:32];
-      assign operand_b_mux = network_hit[1] ? network_value[63:32] : ex1_read_b_reg[u*32+:32];
+      assign operand_a_mux = network_hit[0] ? network_value[31:0] : register_a;
+      assign operand_b_mux = network_hit[1] ? network_value[63:32] : register_b;
+
+      // capture of a delayed slot's operands, beside the read-port muxes
+      assign clean_a[u*32+:32] = network_hit[0] ? clean_value[31:0] : ex1_read_a_reg[u*32+:32];
+      assign clean_b[u*32+:32] = network_hit[1] ? clean_value[63:32] : ex1_read_b_reg[u*32+:32];
+
+      // self-test observation
+      reg observe_valid;
+      reg [`PG_MISR_W-1:0] observe_value;
+
+      always @* begin
+        case (observe_select_reg)
+          `PG_OBSERVE_ALU: begin
+            observe_valid = ex1_valid_reg[u];
+            observe_value = observe_alu;
+          end
+          `PG_OBSERVE_SHIFT: begin
+            observe_valid = ex1_valid_reg[u];
+            observe_value = observe_shift;
+          end
+          `PG_OBSERVE_MAC: begin
+            observe_valid = observe_mac_valid;
+            observe_value = observe_mac;
+          end
+          `PG_OBSERVE_OPERAND_A: begin
+            observe_valid = ex1_valid_reg[u];
+            observe_value = {{(`PG_MISR_W - 32) {1'b0}}, operand_a_mux};
+          end
+          default: begin
+            observe_valid = ex1_valid_reg[u];
+            observe_value = {{(`PG_MISR_W - 32) {1'b0}}, operand_b_mux};
+          end
+        endcase
+      end
+
+      assign observe_valid_next[u] = test_mode && observe_valid;
+      assign observe_value_next[u*`PG_MISR_W+:`PG_MISR_W] = observe_value;
 
       // memory handoff in ex1 and load return in ex3, port u-LSU_BASE
       if (u >= LSU_BASE) begin : g_memory
@@ -212,6 +361,7 @@ module pg_exec #(
           .clk(clk),
           .rst_n(rst_n),
           .hold(hold),
+          .valid(ex1_valid_reg[u]),
           .execute(execute[u]),
           .slot(slot),
           .immediate(ex1_imm_reg[u*32+:32]),
@@ -236,10 +386,58 @@ module pg_exec #(
           .result_wrote(result_wrote[u]),
           .writeback_value(writeback_value[u*32+:32]),
           .writeback_wrote(writeback_wrote[u]),
-          .writeback_load(writeback_load[u])
+          .writeback_load(writeback_load[u]),
+          .test_mode(test_mode),
+          .test_acc_load(ex1_test_acc_load_reg),
+          .test_acc_value(ex1_test_acc_value_reg),
+          .observe_alu(observe_alu),
+          .observe_shift(observe_shift),
+          .observe_mac_valid(observe_mac_valid),
+          .observe_mac(observe_mac)
       );
     end
   endgenerate
+
+  // capture registers, written in ex1 of a first issue cycle
+  generate
+    for (u = 0; u < NUM_UNITS; u = u + 1) begin : g_capture
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          capture_pred_reg[u] <= 1'b0;
+        end else if (!hold && ex1_capture_reg[u]) begin
+          capture_pred_reg[u] <= clean_pred[u];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!hold && ex1_capture_reg[u]) begin
+          capture_a_reg[u*32+:32] <= clean_a[u*32+:32];
+          capture_b_reg[u*32+:32] <= clean_b[u*32+:32];
+        end
+      end
+    end
+  endgenerate
+
+  // observation registers, one cycle after the observed stage
+  reg [NUM_UNITS-1:0] test_observe_valid_reg;
+  reg [NUM_UNITS*`PG_MISR_W-1:0] test_observe_value_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      test_observe_valid_reg <= {NUM_UNITS{1'b0}};
+    end else begin
+      test_observe_valid_reg <= observe_valid_next & {NUM_UNITS{!hold}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!hold) begin
+      test_observe_value_reg <= observe_value_next;
+    end
+  end
+
+  assign test_observe_valid = test_observe_valid_reg;
+  assign test_observe_value = test_observe_value_reg;
 
   // writes happen only at edges without hold, and reset reports none
   wire write_allowed = rst_n && !hold;

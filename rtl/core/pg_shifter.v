@@ -6,7 +6,8 @@ module pg_shifter (
     input  wire [ 4:0] shamt,
     input  wire [31:0] operand_a,
     input  wire [ 4:0] register_amount,
-    output wire [31:0] result
+    output wire [31:0] result,
+    output wire        saturated
 );
 
   wire saturate_only = op == `PG_SHIFT_SAT;
@@ -46,5 +47,6 @@ module pg_shifter (
 
   assign result = saturate_only ? (fits ? operand_a : limit) :
       (saturating_left && !fits) ? limit : shifted;
+  assign saturated = (saturate_only || saturating_left) && !fits;
 
 endmodule

@@ -6,6 +6,7 @@ module pg_unit #(
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      hold,
+    input  wire                      valid,
     input  wire                      execute,
     // the predicate fields are evaluated outside the unit
     // verilator lint_off UNUSEDSIGNAL
@@ -35,7 +36,17 @@ module pg_unit #(
     output wire                      result_wrote,
     output wire [              31:0] writeback_value,
     output wire                      writeback_wrote,
-    output wire                      writeback_load
+    output wire                      writeback_load,
+    // test accumulator inputs, unread on a unit without a multiply-accumulate operator
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire                      test_mode,
+    input  wire                      test_acc_load,
+    input  wire [     `PG_ACC_W-1:0] test_acc_value,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire [    `PG_MISR_W-1:0] observe_alu,
+    output wire [    `PG_MISR_W-1:0] observe_shift,
+    output wire                      observe_mac_valid,
+    output wire [    `PG_MISR_W-1:0] observe_mac
 );
 
   localparam HAS_ALU = OPS[`PG_OPS_ALU];
@@ -61,9 +72,17 @@ module pg_unit #(
   wire forwards = (is_alu && !is_compare) || is_shift;
   wire writes_register = forwards || is_mul || is_accrd;
 
+  // operator use in ex1, for the checkers
+  // verilator lint_off UNUSEDSIGNAL
+  wire alu_valid = valid && (op_class == `PG_CLASS_ALU);
+  wire shift_valid = valid && (op_class == `PG_CLASS_SHIFT);
+  wire mac_valid = valid && (op_class == `PG_CLASS_MAC);
+  // verilator lint_on UNUSEDSIGNAL
+
   // ex1 operators
   wire [31:0] alu_result;
   wire [31:0] shift_result;
+  wire shift_saturated;
 
   // the operator nets exist on every unit and stay unread where the mac is absent
   // verilator lint_off UNUSEDSIGNAL
@@ -93,17 +112,23 @@ module pg_unit #(
           .shamt(slot[`PG_F_SHAMT]),
           .operand_a(operand_a),
           .register_amount(operand_b[4:0]),
-          .result(shift_result)
+          .result(shift_result),
+          .saturated(shift_saturated)
       );
     end else begin : g_no_shifter
       assign shift_result = 32'd0;
+      assign shift_saturated = 1'b0;
     end
   endgenerate
 
+  // self-test observation in ex1
+  assign observe_alu = {{(`PG_MISR_W - 32) {1'b0}}, alu_result};
+  assign observe_shift = {shift_saturated, {(`PG_MISR_W - 33) {1'b0}}, shift_result};
+
   // compares write the predicate at the end of ex1
   assign pred_write_request = execute && is_compare && (slot[`PG_F_PD] != 3'd0);
-  assign pred_write_index   = slot[`PG_F_PD];
-  assign pred_write_value   = alu_result[0];
+  assign pred_write_index = slot[`PG_F_PD];
+  assign pred_write_value = alu_result[0];
 
   // ex1 result register
   reg                     ex2_write_reg;
@@ -147,6 +172,12 @@ module pg_unit #(
       reg [4:0] ex2_shamt_reg;
       reg ex2_saturate_reg;
       reg [31:0] ex2_term_reg;
+      reg ex2_test_reg;
+      reg ex2_test_load_reg;
+      reg ex2_product_out_reg;
+      reg ex2_accrd_reg;
+      reg [`PG_ACC_W-1:0] ex2_test_value_reg;
+      reg [`PG_ACC_W-1:0] test_acc_reg;
 
       wire is_accwr = op == `PG_MAC_ACCWR;
       wire is_macz = op == `PG_MAC_MACZ;
@@ -168,6 +199,10 @@ module pg_unit #(
           ex2_term_signed_reg <= 1'b0;
           ex2_shamt_reg <= 5'd0;
           ex2_saturate_reg <= 1'b0;
+          ex2_test_reg <= 1'b0;
+          ex2_test_load_reg <= 1'b0;
+          ex2_product_out_reg <= 1'b0;
+          ex2_accrd_reg <= 1'b0;
         end else if (!hold) begin
           ex2_acc_write_reg <= execute && is_acc_write;
           ex2_acc_index_reg <= slot[`PG_F_ACC];
@@ -177,6 +212,28 @@ module pg_unit #(
           ex2_term_signed_reg <= is_accwr || (!is_accrd && !fn[`PG_MFN_UNSIGNED]);
           ex2_shamt_reg <= slot[`PG_F_SHAMT];
           ex2_saturate_reg <= fn[`PG_MFN_SAT];
+          ex2_test_reg <= execute && is_mac && test_mode;
+          ex2_test_load_reg <= test_acc_load;
+          ex2_product_out_reg <= !is_accrd && !is_accwr;
+          ex2_accrd_reg <= is_accrd;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!hold && test_acc_load) begin
+          ex2_test_value_reg <= test_acc_value;
+        end
+      end
+
+      // private test accumulator, used instead of the file in test mode
+      wire [`PG_ACC_W-1:0] test_source = ex2_test_load_reg ? ex2_test_value_reg : test_acc_reg;
+      wire [`PG_ACC_W-1:0] test_after = ex2_acc_write_reg ? mac_accumulate : test_source;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          test_acc_reg <= {`PG_ACC_W{1'b0}};
+        end else if (!hold && ex2_test_reg) begin
+          test_acc_reg <= test_after;
         end
       end
 
@@ -191,7 +248,7 @@ module pg_unit #(
           .operand_a(operand_a),
           .operand_b(operand_b),
           .product(mac_product),
-          .accumulator(acc_read_data),
+          .accumulator(test_mode ? test_source : acc_read_data),
           .clear(ex2_clear_reg),
           .subtract(ex2_subtract_reg),
           .term(ex2_term_reg),
@@ -203,11 +260,21 @@ module pg_unit #(
       wire [`PG_ACC_W-1:0] shifted = $signed(mac_accumulate) >>> ex2_shamt_reg;
       wire fits = (&shifted[`PG_ACC_W-1:31]) || !(|shifted[`PG_ACC_W-1:31]);
 
-      assign readout = (ex2_saturate_reg && !fits) ?
-          (shifted[`PG_ACC_W-1] ? 32'h8000_0000 : 32'h7FFF_FFFF) : shifted[31:0];
+      wire clamped = ex2_saturate_reg && !fits;
+
+      assign readout = clamped ? (shifted[`PG_ACC_W-1] ? 32'h8000_0000 : 32'h7FFF_FFFF) :
+          shifted[31:0];
+
+      // T after the operation, its product or read-out, and the read-out clamp flag
+      wire [31:0] observed_result = ex2_accrd_reg ? readout :
+          ex2_product_out_reg ? ex2_term_reg : 32'd0;
+
+      assign observe_mac_valid = ex2_test_reg;
+      assign observe_mac = test_after ^ {{(`PG_MISR_W - 32) {1'b0}}, observed_result} ^
+          {ex2_accrd_reg && clamped, {(`PG_MISR_W - 1) {1'b0}}};
 
       assign acc_read_index = ex2_acc_read_reg;
-      assign acc_write_request = ex2_acc_write_reg;
+      assign acc_write_request = ex2_acc_write_reg && !test_mode;
       assign acc_write_index = ex2_acc_index_reg;
       assign acc_write_data = mac_accumulate;
       assign ex2_product = ex2_term_reg;
@@ -220,6 +287,8 @@ module pg_unit #(
       assign acc_write_index = {`PG_ACC_IDX_W{1'b0}};
       assign acc_write_data = {`PG_ACC_W{1'b0}};
       assign ex2_product = 32'd0;
+      assign observe_mac_valid = 1'b0;
+      assign observe_mac = {`PG_MISR_W{1'b0}};
     end
   endgenerate
 

@@ -25,12 +25,13 @@ module exec_unit_tb;
   );
 
   // shifter
-  logic [ 2:0] shift_op;
-  logic [ 3:0] shift_fn;
-  logic [ 4:0] shift_shamt;
+  logic [2:0] shift_op;
+  logic [3:0] shift_fn;
+  logic [4:0] shift_shamt;
   logic [31:0] shift_a;
-  logic [ 4:0] shift_b;
+  logic [4:0] shift_b;
   logic [31:0] shift_result;
+  logic shift_saturated;
 
   pg_shifter u_shifter (
       .op(shift_op),
@@ -38,7 +39,8 @@ module exec_unit_tb;
       .shamt(shift_shamt),
       .operand_a(shift_a),
       .register_amount(shift_b),
-      .result(shift_result)
+      .result(shift_result),
+      .saturated(shift_saturated)
   );
 
   // multiply-accumulate
@@ -170,6 +172,21 @@ module exec_unit_tb;
     endcase
   endfunction
 
+  // saturation flag: SAT clamped or SSHL out of range
+  function automatic bit reference_shift_saturated(
+      logic [2:0] op, logic [3:0] fn, logic [4:0] shamt, logic [31:0] a, logic [4:0] b);
+    int amount;
+    longint value;
+    amount = (op == `PG_SHIFT_RR) ? int'(b) : int'(shamt);
+    if (op == `PG_SHIFT_SAT) begin
+      value = longint'($signed(a));
+      return (value > (longint'(1) << shamt) - 1) || (value < -(longint'(1) << shamt));
+    end
+    if (fn != `PG_SFN_SSHL) return 1'b0;
+    value = longint'($signed(a)) * (longint'(1) << amount);
+    return (value > longint'(32'h7FFF_FFFF)) || (value < -longint'(32'h8000_0000));
+  endfunction
+
   // reference multiply and accumulate
   function automatic logic [31:0] reference_product(logic [2:0] fn, logic [31:0] a, logic [31:0] b);
     logic [15:0] half_a;
@@ -217,6 +234,9 @@ module exec_unit_tb;
     #1;
     expect_equal(64'(shift_result), 64'(reference_shift(op, fn, shamt, a, b)), $sformatf(
                  "shift op %0d fn %0d shamt %0d a %08h amount %0d", op, fn, shamt, a, b));
+    expect_equal(64'(shift_saturated), 64'(reference_shift_saturated(op, fn, shamt, a, b)),
+                 $sformatf(
+                 "shift flag op %0d fn %0d shamt %0d a %08h amount %0d", op, fn, shamt, a, b));
   endtask
 
   task automatic check_mac(logic [2:0] fn, logic [31:0] a, logic [31:0] b,

@@ -11,6 +11,10 @@ module pg_exec_checker #(
     input logic [NUM_UNITS*32-1:0] issue_imm,
     input logic [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_a,
     input logic [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_b,
+    input logic [NUM_UNITS-1:0] issue_capture,
+    input logic [NUM_UNITS-1:0] issue_captured,
+    input logic [NUM_UNITS*3-1:0] issue_capture_slot,
+    input logic test_mode,
     input logic [NUM_UNITS-1:0] ex1_valid_reg,
     input logic [NUM_UNITS*`PG_SLOT_W-1:0] ex1_slot_reg,
     input logic [NUM_UNITS*2*NUM_UNITS-1:0] ex1_forward_a_reg,
@@ -140,6 +144,31 @@ module pg_exec_checker #(
     end
   end
 
+  // split bundles: a capturing lane executes nothing, and a delayed operation reads its
+  // operands from an existing slot's capture registers, never from a forwarding path
+  a_capture_lane_idle :
+  assert property ((issue_capture & issue_valid) == '0);
+
+  a_captured_needs_issue :
+  assert property ((issue_captured & ~issue_valid) == '0);
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_captured
+    a_captured_no_forward :
+    assert property (issue_captured[u] |->
+        issue_forward_a[u*ForwardWidth+:ForwardWidth] == '0 &&
+        issue_forward_b[u*ForwardWidth+:ForwardWidth] == '0);
+
+    a_capture_slot_exists :
+    assert property (issue_captured[u] |-> int'(issue_capture_slot[u*3+:3]) < NUM_UNITS);
+  end
+
+  // test mode: accumulators and the split-bundle fields stay untouched
+  a_test_no_acc_write :
+  assert property (test_mode |-> !(|acc_write_enable));
+
+  a_test_no_capture :
+  assert property (test_mode |-> !(|issue_capture) && !(|issue_captured));
+
   // p0 writes are dropped before they reach the file
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_pred
     a_no_p0_write :
@@ -160,6 +189,10 @@ bind pg_exec pg_exec_checker #(
     .issue_imm(issue_imm),
     .issue_forward_a(issue_forward_a),
     .issue_forward_b(issue_forward_b),
+    .issue_capture(issue_capture),
+    .issue_captured(issue_captured),
+    .issue_capture_slot(issue_capture_slot),
+    .test_mode(test_mode),
     .ex1_valid_reg(ex1_valid_reg),
     .ex1_slot_reg(ex1_slot_reg),
     .ex1_forward_a_reg(ex1_forward_a_reg),

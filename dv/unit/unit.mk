@@ -2,13 +2,15 @@
 
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
-UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 selftest-1 xbar-1 xbar-2 xbar8-1
+UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 capture-1 selftest-1 xbar-1 xbar-2 xbar8-1
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
 UNIT_TOP_lsu := lsu_unit_tb
 UNIT_LIST_exec := dv/unit/exec/exec_unit.f
 UNIT_TOP_exec := exec_unit_tb
+UNIT_LIST_capture := dv/unit/exec/exec_capture.f
+UNIT_TOP_capture := exec_capture_tb
 UNIT_LIST_selftest := dv/unit/selftest/selftest_unit.f
 UNIT_TOP_selftest := selftest_unit_tb
 UNIT_LIST_xbar := dv/unit/xbar/xbar_unit.f

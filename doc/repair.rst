@@ -81,7 +81,7 @@ The engine is not in the current RTL.
 Self-test and diagnosis
 -----------------------
 
-Each core has a self-test unit that runs while the core is halted. A pattern generator drives each unit's operators through the normal operand paths, and one MISR per unit compresses the whole output of each operator: the 32-bit result, the 40-bit accumulate result and the saturation flag. The self-test overwrites registers, predicates and accumulators. Self-test runs a fixed list of sessions in index order, and skips those that name a unit at or above NUM_UNITS. The self-test unit, with its pattern generator, MISRs and diagnosis, is not in the current RTL.
+Each core has a self-test unit (``pg_selftest``) that runs while the core is halted. A pattern generator drives each unit's operators through the normal operand paths, and one MISR per unit compresses the whole output of each operator: the 32-bit result, the 40-bit accumulate result and the saturation flag. While it runs, the self-test unit drives the issue packet in test mode (:doc:`microarchitecture`). It writes general registers r0 to r7 and may leave any register, predicate or accumulator changed, so software must not rely on their values after a self-test. Self-test runs a fixed list of sessions in index order, and skips those that name a unit at or above NUM_UNITS.
 
 .. list-table::
    :header-rows: 1
@@ -159,14 +159,16 @@ The operation of each pattern, and the 40-bit MISR input ``in`` it yields, are c
      - ``z[5:3]``: 0 MUL, 1 MAC, 2 MSU, 3 MACZ, 4 ACCRD, 5 ACCWR, 6 and 7 MAC, all on ``T``. Product fn = ``z[2:0]``. ACCRD: round ``z[0]``, saturate ``z[1]``, shift ``z[10:6]``
      - ``T ^ {8'b0, r} ^ {f, 39'b0}`` with ``T`` after the pattern, ``r`` the product (MUL, MAC, MSU, MACZ), the read-out (ACCRD) or 0 (ACCWR), ``f`` set when ACCRD saturated
 
-In mux and forwarding sessions each pattern carries the single value ``x`` (``y`` and ``z`` are drawn and unused). In mux session *k* the value is written to a register and read through the register-file input of operand *k*. In forwarding session (*p*, *q*, *k*) unit *p* produces the value with an ALU MOV, and each consumer reads it over path *q* into operand *k*. The MISR input is ``{8'b0, v}`` with ``v`` the value at the mux output.
+In mux and forwarding sessions each pattern carries the single value ``x`` (``y`` and ``z`` are drawn and unused). In mux session *k* the value enters as a test operand in RR and reaches operand *k* through the register-file input of the mux. In forwarding session (*p*, *q*, *k*) unit *p* produces the value with an ALU MOV, and each consumer, unit *p* included, reads it over path *q* into operand *k* one (result path) or two (write-back path) issue cycles later. A unit *p* without an ALU produces the value with a shift left by zero, and the sessions from a unit with neither operator are skipped. The MISR input is ``{8'b0, v}`` with ``v`` the value at the mux output.
+
+Operator sessions apply one pattern per cycle on every unit that takes part. Each unit writes its ALU, shift, MUL and ACCRD results to the register of its own index, and compares write no predicate. Forwarding sessions take two or three cycles per pattern, and the self-test up to the end of diagnosis takes 11,129 cycles at the default build with six units (SELFTEST_CYCLES, measured by ``make unit-selftest-1``).
 
 Each MISR starts at zero and steps once per pattern as ``m = (m << 1) ^ (m[39] ? 0x40_0028_0001 : 0) ^ in``, keeping 40 bits (polynomial x^40 + x^38 + x^21 + x^19 + 1).
 
 Diagnosis
 ~~~~~~~~~
 
-Every unit that takes part in a session must end with the session's expected signature. The expected signatures are a constant table with one entry per session index, generated from the reference model by a committed script. A fault-map bit is set exactly when its unit's signature differs in its session:
+Every unit that takes part in a session must end with the session's expected signature. The expected signatures are a constant table (``pg_selftest_signatures``) with one entry per session index, generated from the operator functions of the reference model by ``make selftest-signatures``. Every unit of a session gets the same pattern stream, so the table does not depend on the build. A fault-map bit is set exactly when its unit's signature differs in its session:
 
 .. list-table::
    :header-rows: 1
@@ -182,12 +184,12 @@ Every unit that takes part in a session must end with the session's expected sig
 
 A faulty mux also fails the operator sessions of its unit and the path sessions into its operand, and a faulty ALU on unit *p* fails the path sessions from *p*. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator shows only in its own operator session, so it is localized to operator and unit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
 
-Diagnosis writes the fault map, the DEFECT word of the core's repair block and the defect record, and then sets DEFECT.DIAG_DONE. The duration is reported in SELFTEST_CYCLES.
+Diagnosis writes the fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c (*c* below NUM_UNITS) of the core's repair block through the core's repair port, then the defect record, and raises ``diag_done`` when every write was answered OKAY. The writes stop at the first error answer, and ``diag_done`` stays clear. SELFTEST_CYCLES counts the cycles from the start to the end of the last session's comparison, before the writes.
 
 Defect record
 ~~~~~~~~~~~~~
 
-The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields have the formats of the repair block registers of the same names (:doc:`interface`). MARKER is written last, so a record with a valid marker is complete. The current RTL writes no defect record, because neither diagnosis nor the guard is built, but boot keeps every data image below 0xFF00.
+The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields have the formats of the repair block registers of the same names (:doc:`interface`). DEFECT holds the class bits of the diagnosed map and the core's mix with DIAG_DONE set, and the guard flags clear. MARKER is written last, so a record with a valid marker is complete. Boot keeps every data image below 0xFF00.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +210,11 @@ The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields 
      - SELFTEST_CYCLES
    * - 0x34 to 0xFC
      - reserved, not written
+
+Guard port check
+~~~~~~~~~~~~~~~~
+
+On ``guard_start`` the self-test unit writes the MARKER word of the defect record, reads it back, reads the first 16 bytes of bundle 0 of the core's program TCM, and then writes ``0x4B45_5931`` and ``0x4B45_5932`` to the core's KEY register. The check passes when every access is answered OKAY and the read-back MARKER equals the written one. The content of bundle 0 is not compared, because the program is loaded after the guard. The sequence stops at the first failure, so no KEY word is written after a failed check, and ``guard_port_pass`` stays clear.
 
 Repair coordinator
 ------------------

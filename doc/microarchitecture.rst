@@ -496,4 +496,4 @@ Coordinator, register block and firewall
      - 1, 32, 5
      - one refused write, logged in FW_ADDR and FW_INFO
 
-The coordinator samples ``diag_done`` with the ``selftest_done`` pulse, ``engine_kat_pass`` with ``engine_kat_done`` and ``guard_port_pass`` with ``guard_done``. The ``key_done`` pulse must come no later than the cycle after ``guard_done``. An engine must drop ``engine_error`` in the cycle after it takes ``engine_start``, because the coordinator ignores the error level only in the cycle of the start. The coordinator holds ``engine_target`` and ``engine_length`` after a start, and keeps a direct transfer request unchanged until ``xfer_direct_ready`` takes it. A request is withdrawn untaken only when its core is stopped at the barrier or its master loses the role.
+The coordinator samples ``diag_done`` in the cycle after the ``selftest_done`` pulse, and ``engine_kat_pass`` and ``guard_port_pass`` two cycles after the later of ``engine_kat_done`` and ``guard_done``, so each level must be valid by then. The ``key_done`` pulse must come no later than that cycle. An engine must drop ``engine_error`` in the cycle after it takes ``engine_start``, because the coordinator ignores the error level only in the cycle of the start. The coordinator holds ``engine_target`` and ``engine_length`` after a start, and keeps a direct transfer request unchanged until ``xfer_direct_ready`` takes it. A request is withdrawn untaken only when its core is stopped at the barrier or its master loses the role.

@@ -238,7 +238,7 @@ Every core, with or without a task, runs these steps in parallel:
 
 The guard runs before the class check, so a core that lacks a class for its own task can still be the repair master.
 
-The coordinator starts the known-answer check and the guard's port check together once DIAG_DONE is set, and the core stays in state self-test done until both have answered. A core whose DIAG_DONE is clear after self-test is guard declined without either check. The second KEY word must have reached the register block by the cycle after the guard's answer. During rebinding the state stays loading. A task whose entry breaks the limits of the task table is marked unassigned before the local phase starts, so its core runs the local phase without a task.
+The coordinator starts the known-answer check and the guard's port check together once DIAG_DONE is set, and the core stays in state self-test done until both have answered. A core whose DIAG_DONE is clear after self-test is guard declined without either check. During rebinding the state stays loading. A task whose entry breaks the limits of the task table is marked unassigned before the local phase starts, so its core runs the local phase without a task.
 
 Barrier
 ~~~~~~~

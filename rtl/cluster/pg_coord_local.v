@@ -111,12 +111,15 @@ module pg_coord_local #(
   localparam [STATE_W-1:0] L_HALTED = 5'd17;
   localparam [STATE_W-1:0] L_EXCEPTION = 5'd18;
   localparam [STATE_W-1:0] L_IDLE = 5'd19;
+  localparam [STATE_W-1:0] L_DIAG = 5'd20;
+  localparam [STATE_W-1:0] L_GUARD_SETTLE = 5'd21;
 
   // host repair requests outside boot
   localparam HOST_W = 2;
   localparam [HOST_W-1:0] H_IDLE = 2'd0;
   localparam [HOST_W-1:0] H_SELFTEST = 2'd1;
   localparam [HOST_W-1:0] H_REBIND = 2'd2;
+  localparam [HOST_W-1:0] H_DIAG = 2'd3;
 
   reg  [    STATE_W-1:0] state_reg;
   reg  [    STATE_W-1:0] state_next;
@@ -169,11 +172,12 @@ module pg_coord_local #(
 
   assign classes_missing = (required & ~class_healthy) != 4'd0;
   assign rebind_needed = rebind_enable && !fmap_empty;
-  assign guard_pass = kat_flag_reg && port_flag_reg && (key_seen_reg || key_done);
+  assign guard_pass = kat_pass && guard_port_pass && (key_seen_reg || key_done);
 
   assign is_reported = (state_reg == L_DONE) || (state_reg == L_FAILED) || (state_reg == L_DECLINED);
-  assign in_local = (state_reg == L_STOP) || (state_reg == L_SELFTEST) || (state_reg == L_GUARD_START) ||
-      (state_reg == L_GUARD) || (state_reg == L_GUARD_CHECK) || (state_reg == L_CLASS) ||
+  assign in_local = (state_reg == L_STOP) || (state_reg == L_SELFTEST) || (state_reg == L_DIAG) ||
+      (state_reg == L_GUARD_START) || (state_reg == L_GUARD) || (state_reg == L_GUARD_SETTLE) ||
+      (state_reg == L_GUARD_CHECK) || (state_reg == L_CLASS) ||
       (state_reg == L_PROGRAM) || (state_reg == L_PROGRAM_WAIT) || (state_reg == L_DATA) ||
       (state_reg == L_DATA_WAIT) || (state_reg == L_REBIND) || (state_reg == L_REBIND_WAIT);
 
@@ -204,16 +208,22 @@ module pg_coord_local #(
         end
         L_SELFTEST: begin
           if (selftest_done) begin
-            state_next = L_GUARD_START;
+            state_next = L_DIAG;
           end
+        end
+        L_DIAG: begin
+          state_next = L_GUARD_START;
         end
         L_GUARD_START: begin
           state_next = diag_flag_reg ? L_GUARD : L_DECLINED;
         end
         L_GUARD: begin
           if ((kat_seen_reg || kat_done) && (guard_seen_reg || guard_done)) begin
-            state_next = L_GUARD_CHECK;
+            state_next = L_GUARD_SETTLE;
           end
+        end
+        L_GUARD_SETTLE: begin
+          state_next = L_GUARD_CHECK;
         end
         L_GUARD_CHECK: begin
           state_next = guard_pass ? L_CLASS : L_DECLINED;
@@ -295,8 +305,11 @@ module pg_coord_local #(
       end
       H_SELFTEST: begin
         if (selftest_done) begin
-          host_next = H_IDLE;
+          host_next = H_DIAG;
         end
+      end
+      H_DIAG: begin
+        host_next = H_IDLE;
       end
       H_REBIND: begin
         if (engine_failed || engine_done) begin
@@ -369,7 +382,7 @@ module pg_coord_local #(
       // status of host requests: busy, self-test done, rebind done, rebind error
       if (host_selftest || host_rebind) begin
         status_reg <= 4'b0001;
-      end else if ((host_reg == H_SELFTEST) && selftest_done) begin
+      end else if (host_reg == H_DIAG) begin
         status_reg <= 4'b0010;
       end else if ((host_reg == H_REBIND) && engine_failed) begin
         status_reg <= 4'b1000;
@@ -405,7 +418,8 @@ module pg_coord_local #(
       if ((state_reg == L_STOP) && local_go && stopped && !selftest_enable) begin
         diag_flag_reg <= 1'b1;
       end
-      if (((state_reg == L_SELFTEST) || (host_reg == H_SELFTEST)) && selftest_done) begin
+      // result levels are taken a cycle or two after their pulses, when every unit has settled them
+      if ((state_reg == L_DIAG) || (host_reg == H_DIAG)) begin
         diag_flag_reg <= diag_done;
       end
 
@@ -413,22 +427,22 @@ module pg_coord_local #(
         kat_seen_reg   <= 1'b0;
         guard_seen_reg <= 1'b0;
         key_seen_reg   <= 1'b0;
-      end else if ((state_reg == L_GUARD) || (state_reg == L_GUARD_CHECK)) begin
+      end else if ((state_reg == L_GUARD) || (state_reg == L_GUARD_SETTLE)) begin
         if (kat_done) begin
           kat_seen_reg <= 1'b1;
-          kat_flag_reg <= kat_pass;
         end
         if (guard_done) begin
           guard_seen_reg <= 1'b1;
-          port_flag_reg  <= guard_port_pass;
         end
         if (key_done) begin
           key_seen_reg <= 1'b1;
         end
       end
 
-      if ((state_reg == L_GUARD_CHECK) && guard_pass) begin
-        guard_flag_reg <= 1'b1;
+      if (state_reg == L_GUARD_CHECK) begin
+        kat_flag_reg   <= kat_pass;
+        port_flag_reg  <= guard_port_pass;
+        guard_flag_reg <= guard_pass;
       end
 
       // a core that misses the barrier or fails as master loses every privilege
@@ -437,7 +451,7 @@ module pg_coord_local #(
       end
       if (barrier_cut && !diag_flag_reg) begin
         no_host_reg <= 1'b1;
-      end else if ((host_reg == H_SELFTEST) && selftest_done && diag_done) begin
+      end else if ((host_reg == H_DIAG) && diag_done) begin
         no_host_reg <= 1'b0;
       end
     end
@@ -446,7 +460,9 @@ module pg_coord_local #(
   always @(*) begin
     case (state_reg)
       L_SELFTEST: code = `PG_ST_SELFTEST;
+      L_DIAG: code = `PG_ST_SELFTEST_DONE;
       L_GUARD_START: code = `PG_ST_SELFTEST_DONE;
+      L_GUARD_SETTLE: code = `PG_ST_SELFTEST_DONE;
       L_GUARD: code = `PG_ST_SELFTEST_DONE;
       L_GUARD_CHECK: code = `PG_ST_SELFTEST_DONE;
       L_CLASS: code = `PG_ST_GUARD_PASSED;
@@ -494,7 +510,7 @@ module pg_coord_local #(
   assign host_allowed = diag_flag_reg && !no_host_reg && !lost_reg;
   assign defect_flags = {guard_flag_reg, port_flag_reg, kat_flag_reg, diag_flag_reg};
 
-  assign rights_local = (in_local && !lost_reg) || (host_reg == H_SELFTEST);
+  assign rights_local = (in_local && !lost_reg) || (host_reg == H_SELFTEST) || (host_reg == H_DIAG);
   assign rights_own_ptcm = guard_flag_reg && !lost_reg && boot_busy;
   assign rights_host = (host_reg == H_REBIND);
 

@@ -269,6 +269,7 @@ module coord_unit_tb #(
     int xfer_left;
     int engine_job;
     int xfer_job;
+    bit diag_late;
 
     always @(posedge clk) begin
       selftest_done[k]    <= 1'b0;
@@ -292,6 +293,7 @@ module coord_unit_tb #(
         diag_done[k] <= 1'b0;
         engine_kat_pass[k] <= 1'b0;
         guard_port_pass[k] <= 1'b0;
+        diag_late <= 1'b0;
         engine_busy[k] <= 1'b0;
         engine_error[k] <= 1'b0;
       end else begin
@@ -315,11 +317,16 @@ module coord_unit_tb #(
           diag_done[k]  <= 1'b0;
           selftest_left <= selftest_hang[k] ? -1 : selftest_cycles[k];
         end else if (selftest_left == 1) begin
+          // the result level follows the done pulse by a cycle, as the self-test unit's does
           selftest_done[k] <= 1'b1;
-          diag_done[k] <= diag_ok[k];
+          diag_late <= 1'b1;
           selftest_left <= 0;
         end else if (selftest_left > 1) begin
           selftest_left <= selftest_left - 1;
+        end
+        if (diag_late) begin
+          diag_done[k] <= diag_ok[k];
+          diag_late <= 1'b0;
         end
 
         if (engine_kat_start[k]) begin
@@ -335,13 +342,12 @@ module coord_unit_tb #(
 
         if (guard_start[k]) begin
           guard_count[k]++;
+          guard_port_pass[k] <= 1'b0;
           guard_left <= 12;
         end else if (guard_left > 0) begin
-          if (guard_left == 3 && port_ok[k]) key_done[k] <= 1'b1;
-          if (guard_left == 1) begin
-            guard_done[k] <= 1'b1;
-            guard_port_pass[k] <= port_ok[k];
-          end
+          if (guard_left == 4 && port_ok[k]) key_done[k] <= 1'b1;
+          if (guard_left == 2) guard_done[k] <= 1'b1;
+          if (guard_left == 1) guard_port_pass[k] <= port_ok[k];
           guard_left <= guard_left - 1;
         end
 
@@ -405,7 +411,7 @@ module coord_unit_tb #(
     assign xfer_direct_ready[k] = rst_n && (xfer_left == 0) && !xfer_event_done[k] && !xfer_event_error[k];
 
     always @(posedge clk) begin
-      if (rst_n && guard_done[k] && guard_port_pass[k] && engine_kat_pass[k])
+      if (rst_n && guard_port_pass[k] && engine_kat_pass[k] && guard_pass_at[k] < 0)
         guard_pass_at[k] <= cycle;
       if (rst_n && task_state[5*k+:3] == 3'd3) saw_progress_rebound[k] <= 1'b1;
     end

@@ -467,14 +467,14 @@ Coordinator, register block and firewall
      - coordinator, register block
      - 4*NC
      - REPAIR_STATUS
-   * - ``coord_value``
+   * - ``coord_status``
      - coordinator, register block
      - 16
      - COORD
    * - ``task_state``
      - coordinator, register block
-     - 5*NC
-     - TASK_STATE, PROGRESS and UNASSIGNED
+     - 4*NC
+     - TASK_STATE of task *t*: PROGRESS in bits 2:0, UNASSIGNED in bit 3
    * - ``remap_write``, ``remap_task``, ``remap_value``
      - coordinator, register block
      - 1, 3, 3

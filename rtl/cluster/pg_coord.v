@@ -29,8 +29,8 @@ module pg_coord #(
     output wire [            NUM_CORES-1:0] tasks_ended,
     output wire [                     31:0] boot_cycles,
     output wire [NUM_CORES*`PG_STATE_W-1:0] core_state,
-    output wire [          NUM_CORES*5-1:0] task_state,
-    output wire [                     15:0] coord_value,
+    output wire [          NUM_CORES*4-1:0] task_state,
+    output wire [                     15:0] coord_status,
     output wire                             event_boot_done,
     output wire                             event_boot_error,
     output wire                             event_tasks_ended,
@@ -723,9 +723,7 @@ module pg_coord #(
     end
 
     for (gt = 0; gt < NUM_CORES; gt = gt + 1) begin : g_task
-      assign task_state[5*gt+:5] = {
-        unassigned_reg[gt], 1'b0, progress_reg[PROGRESS_W*gt+:PROGRESS_W]
-      };
+      assign task_state[4*gt+:4] = {unassigned_reg[gt], progress_reg[PROGRESS_W*gt+:PROGRESS_W]};
     end
   endgenerate
 
@@ -802,7 +800,7 @@ module pg_coord #(
   assign boot_error        = failed_reg;
   assign tasks_ended       = tasks_ended_reg;
   assign boot_cycles       = cycles_reg;
-  assign coord_value       = {elections, spares_reg, 1'b0, phase_reg, master_valid, master};
+  assign coord_status      = {elections, spares_reg, 1'b0, phase_reg, master_valid, master};
   assign event_boot_done   = event_done_reg;
   assign event_boot_error  = event_error_reg;
   assign event_tasks_ended = event_ended_reg;

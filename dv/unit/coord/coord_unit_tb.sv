@@ -69,8 +69,8 @@ module coord_unit_tb #(
   logic [NC-1:0] tasks_ended;
   logic [31:0] boot_cycles;
   logic [NC*`PG_STATE_W-1:0] core_state;
-  logic [NC*5-1:0] task_state;
-  logic [15:0] coord_value;
+  logic [NC*4-1:0] task_state;
+  logic [15:0] coord_status;
   logic event_boot_done;
   logic event_boot_error;
   logic event_tasks_ended;
@@ -176,7 +176,7 @@ module coord_unit_tb #(
       .boot_cycles            (boot_cycles),
       .core_state             (core_state),
       .task_state             (task_state),
-      .coord_value            (coord_value),
+      .coord_status           (coord_status),
       .event_boot_done        (event_boot_done),
       .event_boot_error       (event_boot_error),
       .event_tasks_ended      (event_tasks_ended),
@@ -413,16 +413,16 @@ module coord_unit_tb #(
     always @(posedge clk) begin
       if (rst_n && guard_port_pass[k] && engine_kat_pass[k] && guard_pass_at[k] < 0)
         guard_pass_at[k] <= cycle;
-      if (rst_n && task_state[5*k+:3] == 3'd3) saw_progress_rebound[k] <= 1'b1;
+      if (rst_n && task_state[4*k+:3] == 3'd3) saw_progress_rebound[k] <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && !master_was_valid && coord_value[3])
-      $display("%0d: master %0d elected", cycle, coord_value[2:0]);
-    if (rst_n && master_was_valid && !coord_value[3])
-      $display("%0d: master %0d lost its role", cycle, coord_value[2:0]);
-    master_was_valid <= rst_n && coord_value[3];
+    if (rst_n && !master_was_valid && coord_status[3])
+      $display("%0d: master %0d elected", cycle, coord_status[2:0]);
+    if (rst_n && master_was_valid && !coord_status[3])
+      $display("%0d: master %0d lost its role", cycle, coord_status[2:0]);
+    master_was_valid <= rst_n && coord_status[3];
     if (rst_n && remap_write) begin
       remap_t entry;
       entry.task_id = int'(remap_task);
@@ -514,11 +514,11 @@ module coord_unit_tb #(
   endfunction
 
   function automatic int progress_of(int t);
-    return int'(task_state[5*t+:3]);
+    return int'(task_state[4*t+:3]);
   endfunction
 
   function automatic bit unassigned(int t);
-    return task_state[5*t+4];
+    return task_state[4*t+3];
   endfunction
 
   function automatic logic [31:0] ptcm(int k);
@@ -579,17 +579,17 @@ module coord_unit_tb #(
   endtask
 
   task automatic expect_coord(bit valid, int master, int elections, int spares);
-    check(coord_value[3] == valid, $sformatf(
-          "COORD.MASTER_VALID %0d, expected %0d", coord_value[3], valid));
+    check(coord_status[3] == valid, $sformatf(
+          "COORD.MASTER_VALID %0d, expected %0d", coord_status[3], valid));
     if (valid)
-      check(coord_value[2:0] == master, $sformatf(
-            "COORD.MASTER %0d, expected %0d", coord_value[2:0], master));
-    check(coord_value[15:12] == elections, $sformatf(
-          "COORD.ELECTIONS %0d, expected %0d", coord_value[15:12], elections));
-    check(coord_value[11:8] == spares, $sformatf(
-          "COORD.SPARES %0d, expected %0d", coord_value[11:8], spares));
-    check(coord_value[6:4] == `PG_PHASE_RELEASED, $sformatf(
-          "COORD.PHASE %0d, expected released", coord_value[6:4]));
+      check(coord_status[2:0] == master, $sformatf(
+            "COORD.MASTER %0d, expected %0d", coord_status[2:0], master));
+    check(coord_status[15:12] == elections, $sformatf(
+          "COORD.ELECTIONS %0d, expected %0d", coord_status[15:12], elections));
+    check(coord_status[11:8] == spares, $sformatf(
+          "COORD.SPARES %0d, expected %0d", coord_status[11:8], spares));
+    check(coord_status[6:4] == `PG_PHASE_RELEASED, $sformatf(
+          "COORD.PHASE %0d, expected released", coord_status[6:4]));
   endtask
 
   // every core loads its own task and no master is needed

@@ -16,6 +16,7 @@ include tools/tools.mk
 include dv/unit/unit.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/model/selftest.mk
 
 # unit testbenches run with the top-level suite
 test: unit

@@ -393,13 +393,49 @@ The cover points below make up the test plan's coverage. The bound checkers alre
 Formal properties
 -----------------
 
-The router is proved at two, three and four units with SymbiYosys, and each property is also written as concurrent SVA and run in the simulator. A bounded proof states its depth. None of these proofs exists yet, because the router is not built.
+``make formal`` proves the router's properties on ``pg_router`` alone at two, three and four units with SymbiYosys (``dv/formal``, one run per unit count and property group, outside CI). The environment ``pg_router_formal`` drives every input freely under decode's contract:
 
-* No operation issues to an operator, read-port mux or forwarding path marked faulty.
-* Every operation of a bundle issues exactly once.
-* Loads of a bundle issue no later than its stores, stores in original slot order, and two stores are never exchanged.
-* With an empty fault map every bundle issues in one cycle once its interlocks are met.
-* Without holds, a bundle whose operations all have the static capability somewhere leaves ID within ``2*NUM_UNITS + 1`` cycles after its interlocks are met.
+* every presented operation has at least one capable unit, memory operations sit in the load-store slots and are capable only on load-store units, and no two operations write one accumulator,
+* a bundle keeps its fields while it is in ID, and once its interlocks are met its forwarding candidates age by one step per advancing cycle (result path to write-back path, write-back path to the register file) and ``interlock`` stays low,
+* ``interlock`` is high in a first issue cycle in which an operation would write a register on its own unit behind that unit's load,
+* the fault map and ROUTER.DELAY_ONLY are constant, and reset is applied in the first cycle.
+
+``unit_load_previous`` is fed back from the loads that the router issued in the previous advancing cycle. The proofs use the abc pdr engine, so a pass holds in every reachable state and is not bounded. Only the cover run is bounded, at 12 steps. A failing, undecided or timed-out run is reported by ``make formal`` as such and fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+     - 2, 3 and 4 units
+   * - ``once``
+     - outputs are zero without ``advance``. Every unit takes at most one slot and every slot at most one unit in a cycle, only operations issue, none issues twice, and every operation has issued when the bundle leaves
+     - proved
+   * - ``fault``
+     - every issued operation has the static capability on its unit (operator and read-port mux), an operation that is not captured has no faulty path among its candidates, and no register write issues to a unit that issued a load in the previous cycle
+     - proved
+   * - ``order``
+     - a store issues only when every load of its bundle and every store of a lower slot has issued or issues in the same cycle
+     - proved
+   * - ``exchange``
+     - two stores that issue in one cycle are on units in slot order
+     - fails
+   * - ``accumulator``
+     - an accumulator write issues only when every other operation of the bundle that reads that accumulator has issued or issues in the same cycle
+     - proved
+   * - ``bound``
+     - counted from the first advancing cycle with the interlocks met, a bundle leaves ID within ``2*NUM_UNITS + 1`` advancing cycles
+     - proved
+   * - ``empty``
+     - with no faulty path and every operation capable on its own unit, the bundle issues on its own units in its first counted cycle
+     - proved
+   * - ``cover``
+     - a later issue cycle, a rerouted operation, a forwarding wait, a delayed store and a bundle of two or more counted cycles are each reached
+     - reached
+
+The ``exchange`` counterexample is the same at every size: both load-store slots hold stores, and the first store has no static capability on its own unit (a faulty read-port mux, for example). The first issue cycle delays it and, for slot order, the second store. In the later cycle each delayed operation takes the lowest-numbered capable free unit, as :doc:`repair` specifies, so the first store lands on the second load-store unit and the second store on the first. The rule of the later issue cycles needs an exception for stores.
+
+Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which runs in every top-level simulation.
 
 Mutants
 -------

@@ -181,6 +181,21 @@ module pg_router_checker #(
   a_accumulator_readers_first :
   assert property (accumulators_in_order);
 
+  // with an empty map and every operation capable on its own unit, one cycle on the own units
+  logic own_only;
+  logic [NU*NU-1:0] identity;
+  always_comb begin
+    own_only = 1'b1;
+    identity = '0;
+    for (int s = 0; s < NU; s++) begin
+      if (slot_execute[s] && !static_capable[s*NU+s]) own_only = 1'b0;
+      identity[s*NU+s] = slot_execute[s];
+    end
+  end
+
+  a_empty_map_one_cycle :
+  assert property (counted && fmap_path == '0 && own_only |-> done && unit_select == identity);
+
   // the bundle leaves ID within the bound once its interlocks are met
   a_issue_bound :
   assert property (counted && !done |-> count_reg + 8'd1 < Bound);

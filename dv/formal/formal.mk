@@ -2,7 +2,7 @@
 
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 FORMAL_UNITS := 2 3 4
-FORMAL_CHECKS := once fault order bound
+FORMAL_CHECKS := once fault order exchange accumulator bound empty cover
 FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),router$(units)_$(check)))
 FORMAL_TIMEOUT ?= 1800
 
@@ -15,7 +15,7 @@ formal: $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result)
 	  echo "$$run: $$(cat $(FORMAL_BUILD)/$$run.result)"; \
 	  if [ "$$(cat $(FORMAL_BUILD)/$$run.result)" != pass ]; then failed=$$((failed + 1)); fi; \
 	done; \
-	echo "router proofs: $$(( $(words $(FORMAL_RUNS)) - failed )) proved, $$failed failed or undecided"; \
+	echo "router proofs and covers: $$(( $(words $(FORMAL_RUNS)) - failed )) passed, $$failed failed or undecided"; \
 	[ $$failed -eq 0 ]
 
 # sby reports PASS only for a complete proof; FAIL, UNKNOWN, ERROR and a time-out are not passes

@@ -1,7 +1,9 @@
 `include "pg_defs.vh"
 
 // free environment of the router: decode's contract as assumptions, the properties as
-// assertions, one group per CHECK value (0 issue once, 1 faults, 2 order, 3 bound)
+// assertions, one group per CHECK value: 0 issue once, 1 faults, 2 memory order, 3 bound,
+// 4 stores kept in unit order, 5 accumulator readers first, 6 covers of the environment,
+// 7 one cycle with an empty map
 module pg_router_formal #(
     parameter int NUM_UNITS = 2,
     parameter int CHECK = 0
@@ -183,6 +185,10 @@ module pg_router_formal #(
       if (slot_load[s] && (slot_store[s] || slot_register_write[s])) contract = 1'b0;
       if ((slot_load[s] || slot_store[s]) && (slot_acc_read[s] || slot_acc_write[s]))
         contract = 1'b0;
+      if (slot_register_write[s] && slot_acc_write[s]) contract = 1'b0;
+      if (slot_acc_read[s] && slot_acc_write[s] &&
+          slot_acc_read_index[s*2+:2] != slot_acc_write_index[s*2+:2])
+        contract = 1'b0;
       if (slot_store[s] && (slot_register_write[s] || slot_acc_write[s])) contract = 1'b0;
       for (int t = 0; t < NU; t++)
       if (s != t && slot_acc_write[s] && slot_acc_write[t] &&
@@ -239,7 +245,9 @@ module pg_router_formal #(
 
   logic once_ok;
   logic fault_ok;
-  logic order_ok;
+  logic memory_ok;
+  logic exchange_ok;
+  logic accumulator_ok;
   logic bound_ok;
 
   always_comb begin
@@ -278,24 +286,47 @@ module pg_router_formal #(
   always_comb begin
     logic [NU-1:0] done_or_now;
     done_or_now = issued_reg | slot_issued_now;
-    order_ok = 1'b1;
+    memory_ok = 1'b1;
+    accumulator_ok = 1'b1;
+    exchange_ok = 1'b1;
     for (int s = 0; s < NU; s++) begin
       if (slot_store[s] && slot_issued_now[s]) begin
-        if ((slot_load & ~done_or_now) != '0) order_ok = 1'b0;
-        for (int t = 0; t < s; t++) if (slot_store[t] && !done_or_now[t]) order_ok = 1'b0;
+        if ((slot_load & ~done_or_now) != '0) memory_ok = 1'b0;
+        for (int t = 0; t < s; t++) if (slot_store[t] && !done_or_now[t]) memory_ok = 1'b0;
       end
       if (slot_acc_write[s] && slot_issued_now[s])
         for (int t = 0; t < NU; t++)
         if (t != s && slot_acc_read[t] && !done_or_now[t] &&
               slot_acc_read_index[t*2+:2] == slot_acc_write_index[s*2+:2])
-          order_ok = 1'b0;
+          accumulator_ok = 1'b0;
     end
     for (int u = 0; u < NU; u++)
-    for (int v = 0; v < NU; v++)
+    for (int v = 0; v < u; v++)
     for (int s = 0; s < NU; s++)
     for (int t = s + 1; t < NU; t++)
-    if (slot_store[s] && slot_store[t] && unit_select[u*NU+s] && unit_select[v*NU+t] && u > v)
-      order_ok = 1'b0;
+    if (slot_store[s] && slot_store[t] && unit_select[u*NU+s] && unit_select[v*NU+t])
+      exchange_ok = 1'b0;
+  end
+
+  logic moved;
+  always_comb begin
+    moved = 1'b0;
+    for (int u = 0; u < NU; u++)
+    for (int s = 0; s < NU; s++) if (unit_select[u*NU+s] && u != s) moved = 1'b1;
+  end
+
+  // with an empty map and every operation capable on its own unit, one cycle on the own units
+  logic empty_ok;
+  always_comb begin
+    logic [NU-1:0] own;
+    logic [NU*NU-1:0] identity;
+    identity = '0;
+    for (int s = 0; s < NU; s++) begin
+      own[s] = static_capable[s*NU+s];
+      identity[s*NU+s] = slot_execute[s];
+    end
+    empty_ok = !(counted && fmap_path == '0 && (slot_execute & ~own) == '0) ||
+        (done && unit_select == identity);
   end
 
   // a counted cycle that is not the last must leave room for the bundle to finish
@@ -305,8 +336,18 @@ module pg_router_formal #(
     if (started) begin
       if (CHECK == 0) assert (once_ok);
       if (CHECK == 1) assert (fault_ok);
-      if (CHECK == 2) assert (order_ok);
+      if (CHECK == 2) assert (memory_ok);
       if (CHECK == 3) assert (bound_ok);
+      if (CHECK == 4) assert (exchange_ok);
+      if (CHECK == 5) assert (accumulator_ok);
+      if (CHECK == 7) assert (empty_ok);
+      if (CHECK == 6) begin
+        cover (advance && issued_reg != '0 && slot_issued_now != '0);
+        cover (advance && issued_reg == '0 && moved);
+        cover (advance && path_wait);
+        cover (leave && (issued_reg & slot_store) != '0);
+        cover (leave && count_reg >= 8'd2);
+      end
     end
   end
 

@@ -11,3 +11,4 @@ dv/tb/pg_axil_host.sv
 dv/tb/pg_jtag_probe.sv
 dv/tb/pg_retire_monitor.sv
 dv/tb/tb_top.sv
+dv/checkers/pg_router_checker.sv

@@ -360,22 +360,24 @@ package engine_ref_pkg;
     return 1;
   endfunction
 
-  // an operation on unit at the given issue cycle, moved or on its own slot
-  function automatic bit can_run(op_t o, int unit, bit moved, int when, int operand_time,
+  // an operation on unit at the given issue cycle, moved or on its own slot; at a loop body's
+  // first bundle (loop_entry) a moved register write is kept off the load-store units
+  function automatic bit can_run(op_t o, int unit, bit moved, int when, bit loop_entry,
                                  history_list_t hist, config_t cfg, fmap_t fmap);
     if (!static_capable(o, unit, cfg, fmap)) return 0;
     if (o.nop) return 1;
     if (!paths_healthy(o, unit, when, hist, cfg, fmap)) return 0;
-    if (moved && write_port_conflict(o, unit, operand_time, hist, cfg)) return 0;
+    if (moved && write_port_conflict(o, unit, when, hist, cfg)) return 0;
+    if (moved && loop_entry && load_store_unit(cfg, unit) && o.write_gpr && !o.load) return 0;
     return 1;
   endfunction
 
+  // the issue cycle of a bundle as it was read, which moves do not change
   function automatic bit every_operation_stays(bundle_t b, history_list_t hist, config_t cfg,
                                                fmap_t fmap);
-    int operand_time = operand_issue(b, hist, cfg);
     int when = issue_time(b, hist, cfg);
     for (int u = 0; u < cfg.unit_count; u++)
-    if (!can_run(decode(b[u], cfg), u, 0, when, operand_time, hist, cfg, fmap)) return 0;
+    if (!can_run(decode(b[u], cfg), u, 0, when, 0, hist, cfg, fmap)) return 0;
     return 1;
   endfunction
 
@@ -383,61 +385,44 @@ package engine_ref_pkg;
   // that can execute it, keep control in slot 0 and keep the stores in slot order
   function automatic bit assign_from(int slot, bundle_t b, bit [MaxUnits-1:0] taken,
                                      int target[MaxUnits], bit [MaxUnits-1:0][MaxUnits-1:0] ok,
-                                     bit need_wait, int operand_time, history_list_t hist,
                                      config_t cfg);
     op_t o;
     if (slot == cfg.unit_count) begin
-      int last_store;
-      bit waits;
-      last_store = -1;
-      waits = 0;
+      int last_store = -1;
       for (int s = 0; s < cfg.unit_count; s++) begin
-        op_t so = decode(b[s], cfg);
-        if (so.store) begin
-          if (target[s] < last_store) return 0;
-          last_store = target[s];
-        end
-        if (!so.nop && target[s] == s && write_port_conflict(so, s, operand_time, hist, cfg))
-          waits = 1;
+        if (!decode(b[s], cfg).store) continue;
+        if (target[s] < last_store) return 0;
+        last_store = target[s];
       end
-      return waits == need_wait;
+      return 1;
     end
     o = decode(b[slot], cfg);
-    if (o.nop)
-      return assign_from(slot + 1, b, taken, target, ok, need_wait, operand_time, hist, cfg);
+    if (o.nop) return assign_from(slot + 1, b, taken, target, ok, cfg);
     for (int v = 0; v < cfg.unit_count; v++) begin
       if (taken[v] || !ok[slot][v]) continue;
       taken[v] = 1;
       target[slot] = v;
-      if (assign_from(slot + 1, b, taken, target, ok, need_wait, operand_time, hist, cfg)) begin
-        taken[v] = 0;
-        return 1;
-      end
+      if (assign_from(slot + 1, b, taken, target, ok, cfg)) return 1;
       taken[v] = 0;
     end
-    target[slot] = -1;
     return 0;
   endfunction
 
-  function automatic bit permutation_exists(bundle_t b, history_list_t hist, config_t cfg,
-                                            fmap_t fmap);
-    int operand_time = operand_issue(b, hist, cfg);
-    for (int delay = 0; delay < 2; delay++) begin
-      bit [MaxUnits-1:0][MaxUnits-1:0] ok;
-      bit [MaxUnits-1:0] taken;
-      int target[MaxUnits];
-      int when = operand_time + delay;
-      ok = '0;
-      taken = '0;
-      for (int s = 0; s < MaxUnits; s++) target[s] = -1;
-      for (int s = 0; s < cfg.unit_count; s++) begin
-        op_t o = decode(b[s], cfg);
-        for (int v = 0; v < cfg.unit_count; v++)
-        ok[s][v] = can_run(o, v, v != s, when, operand_time, hist, cfg, fmap);
-      end
-      if (assign_from(0, b, taken, target, ok, delay == 1, operand_time, hist, cfg)) return 1;
+  function automatic bit permutation_exists(bundle_t b, bit loop_entry, history_list_t hist,
+                                            config_t cfg, fmap_t fmap);
+    bit [MaxUnits-1:0][MaxUnits-1:0] ok;
+    bit [MaxUnits-1:0] taken;
+    int target[MaxUnits];
+    int when = issue_time(b, hist, cfg);
+    ok = '0;
+    taken = '0;
+    for (int s = 0; s < MaxUnits; s++) target[s] = -1;
+    for (int s = 0; s < cfg.unit_count; s++) begin
+      op_t o = decode(b[s], cfg);
+      for (int v = 0; v < cfg.unit_count; v++)
+      ok[s][v] = can_run(o, v, v != s, when, loop_entry, hist, cfg, fmap);
     end
-    return 0;
+    return assign_from(0, b, taken, target, ok, cfg);
   endfunction
 
   // what an engine output breaks, or an empty string
@@ -445,7 +430,6 @@ package engine_ref_pkg;
                                          history_list_t hist, config_t cfg, fmap_t fmap);
     int source[MaxUnits];
     bit [MaxUnits-1:0] used;
-    int operand_time;
     int when;
     int last_store;
     used = '0;
@@ -457,8 +441,7 @@ package engine_ref_pkg;
         return $sformatf("slot %0d holds %08h, which is not in the input", v, out_bundle[v]);
       used[source[v]] = 1;
     end
-    operand_time = operand_issue(out_bundle, hist, cfg);
-    when = issue_time(out_bundle, hist, cfg);
+    when = issue_time(in_bundle, hist, cfg);
     last_store = -1;
     for (int v = 0; v < cfg.unit_count; v++) begin
       op_t o = decode(out_bundle[v], cfg);
@@ -467,7 +450,7 @@ package engine_ref_pkg;
         return $sformatf("slot %0d (from %0d) lacks operator, mux or slot class", v, source[v]);
       if (!o.nop && !paths_healthy(o, v, when, hist, cfg, fmap))
         return $sformatf("slot %0d (from %0d) needs a faulty forwarding path", v, source[v]);
-      if (!o.nop && moved && write_port_conflict(o, v, operand_time, hist, cfg))
+      if (!o.nop && moved && write_port_conflict(o, v, when, hist, cfg))
         return $sformatf("slot %0d (from %0d) writes a register behind a load", v, source[v]);
     end
     for (int s = 0; s < cfg.unit_count; s++) begin

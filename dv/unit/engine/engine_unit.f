@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -y rtl/cluster
 -y rtl/lib
+-y rtl/core
 -y rtl/ram
 +libext+.v
 rtl/cluster/pg_engine.v

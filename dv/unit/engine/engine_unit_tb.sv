@@ -185,6 +185,8 @@ module engine_unit_tb;
   int low_half_bundle = 0;
   logic [3:0][31:0] low_half;
   int bus_errors_seen = 0;
+  int mark_next = 0;
+  bit mark_order_broken = 0;
 
   function automatic logic [31:0] ptcm_base(int core);
     return `PG_ADDR_PTCM_BASE + (core << `PG_WINDOW_SHIFT);
@@ -283,6 +285,8 @@ module engine_unit_tb;
                       "mark write of bundle %0d, beyond the image of %0d", first + i, image_length
                       ));
           mark_mem[first+i] = data[32*i];
+          if (first + i != mark_next) mark_order_broken = 1;
+          mark_next = first + i + 1;
         end else if (strobes[4*i+:4] != 4'h0) begin
           bus_fault($sformatf("mark write of bundle %0d with strobes %h", first + i, strobes[4*i+:4]
                     ));
@@ -617,6 +621,8 @@ module engine_unit_tb;
       mark_mem[b] = mark_in[b];
       bundle_writes[b] = 0;
     end
+    mark_next = 0;
+    mark_order_broken = 0;
   endtask
 
   task automatic report_case(int b, string reason, history_list_t hist);
@@ -637,6 +643,15 @@ module engine_unit_tb;
         );
     $display("    %s", reason);
   endtask
+
+  // the first bundle of a loop body, three after a loop set-up
+  function automatic bit loop_entry(int b);
+    op_t setup;
+    if (b < 3) return 0;
+    setup = decode(image_in[b-3][0], cfg);
+    return setup.ctrl && (image_in[b-3][0][28:26] == `PG_CTRL_LOOP ||
+                          image_in[b-3][0][28:26] == `PG_CTRL_LOOPR);
+  endfunction
 
   // every bundle of the image against the rules, with the engine's own output as history
   task automatic check_image(string label, bit multiple);
@@ -668,7 +683,8 @@ module engine_unit_tb;
         bit stays = every_operation_stays(in_bundle, hist, cfg, fmap);
         bit exists = 1;
         if (!certain) uncertain_bundles++;
-        if (certain && !stays) exists = permutation_exists(in_bundle, hist, cfg, fmap);
+        if (certain && !stays)
+          exists = permutation_exists(in_bundle, loop_entry(b), hist, cfg, fmap);
         if (certain && !stays) begin
           if (multiple) begin
             multi_needed++;
@@ -706,7 +722,7 @@ module engine_unit_tb;
           if (out_bundle != in_bundle) rotations_seen++;
         end
       end
-      issue = legal ? issue_time(out_bundle, hist, cfg) : previous_issue(hist) + 1;
+      issue = legal ? issue_time(in_bundle, hist, cfg) : previous_issue(hist) + 1;
       for (int m = History - 1; m > 0; m--) hist[m] = hist[m-1];
       hist[0].valid   = 1;
       hist[0].illegal = !legal;
@@ -722,12 +738,14 @@ module engine_unit_tb;
   endtask
 
   // one engine run; returns the cycles from the start pulse to done
-  task automatic run_engine(string label, output int took, input bit expect_error = 0);
+  task automatic run_engine(string label, output int took, input bit expect_error = 0,
+                            input int restart_at = 0);
     int progress_count = 0;
     int limit = 64 * image_length + 4000;
     int watchdog = 0;
     bit busy_dropped = 0;
     took = 0;
+    $display("%0t: %s, core %0d, %0d bundles", $time, label, target_core, image_length);
     prepare_memories();
     @(posedge clk);
     start  <= 1'b1;
@@ -740,9 +758,11 @@ module engine_unit_tb;
       @(posedge clk);
       if (progress === 1'b1) progress_count++;
       if (watchdog > 0 && busy !== 1'b1 && done !== 1'b1) busy_dropped = 1;
+      start <= restart_at > 0 && watchdog == restart_at;
       watchdog++;
       took++;
     end
+    start <= 1'b0;
     expect_true(!busy_dropped, $sformatf("%s: busy fell before done", label));
     if (done !== 1'b1) begin
       expect_true(0, $sformatf("%s: no done within %0d cycles", label, limit));
@@ -760,6 +780,8 @@ module engine_unit_tb;
                 "%s: %0d progress pulses for %0d bundles", label, progress_count, image_length));
     expect_true(cycles >= took - 2 && cycles <= took + 2, $sformatf(
                 "%s: cycles reports %0d, the run took %0d", label, cycles, took));
+    expect_true(!mark_order_broken && mark_next == image_length, $sformatf(
+                "%s: mark writes not one per bundle in bundle order", label));
     repeat (4) @(posedge clk);
     expect_true(owed == 0 && rsp_queue.size() == 0, $sformatf("%s: responses left after done", label
                 ));
@@ -935,7 +957,7 @@ module engine_unit_tb;
     end else f = one_fault();
     fmap = mask_fmap(f);
     random_bus();
-    run_engine(label, took);
+    run_engine(label, took, 0, index == 0 && !multiple ? 300 : 0);
     if (!engine_alive) return;
     check_image(label, multiple);
   endtask
@@ -967,6 +989,7 @@ module engine_unit_tb;
     @(posedge clk);
     start <= 1'b0;
     repeat (wait_cycles) @(posedge clk);
+    $display("%0t: reset after %0d cycles of a run", $time, wait_cycles);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

@@ -950,7 +950,7 @@ module engine_unit_tb;
     int took;
     int core = $urandom_range(NumCores - 1);
     string label = $sformatf("%s run %0d", multiple ? "multi-fault" : "single-fault", index);
-    load_image(core, $urandom_range(160, 48), 3);
+    load_image(core, $urandom_range(160, 48), 2);
     if (multiple) begin
       int faults = $urandom_range(5, 2);
       for (int n = 0; n < faults; n++) f = f | one_fault();

@@ -306,11 +306,23 @@ module engine_unit_tb;
     return due;
   endfunction
 
+  bit bus_trace = 0;
+
   task automatic take_request();
     logic [1:0] err;
     logic [127:0] data;
     int window = window_of(m_req_addr);
     bit first_beat = !(m_req_write && write_open);
+    if (bus_trace)
+      $display(
+          "%0t: request %s %08h len %0d last %0d strobes %04h",
+          $time,
+          m_req_write ? "write" : "read",
+          m_req_addr,
+          m_req_len,
+          m_req_last,
+          m_req_wstrb
+      );
     if (first_beat) begin
       if (owed > 0 && window != last_target_window)
         bus_fault($sformatf(
@@ -372,6 +384,7 @@ module engine_unit_tb;
     end else begin
       if (m_req_valid && m_req_ready) take_request();
       if (m_rsp_valid && m_rsp_ready) begin
+        if (bus_trace) $display("%0t: response err %0d last %0d", $time, m_rsp_err, m_rsp_last);
         void'(rsp_queue.pop_front());
         owed--;
       end
@@ -1043,6 +1056,7 @@ module engine_unit_tb;
     void'($urandom(seed));
     void'($value$plusargs("single=%d", single_runs));
     void'($value$plusargs("multi=%d", multi_runs));
+    bus_trace = $test$plusargs("bus_trace");
     start = 1'b0;
     target = '0;
     length = '0;

@@ -78,6 +78,9 @@ The testbench instantiates ``pg_cluster`` as ``dut``, and core *k* is ``dut.g_co
    * - ``issue_pc``
      - 10
      - its bundle address
+   * - ``selftest_busy``
+     - 1
+     - the self-test unit runs. Its patterns overwrite registers, predicates and accumulators outside any program, so the monitor records no write while it is high
 
 For every register, predicate and accumulator the scoreboard compares the sequence of values written with the model's sequence. Within one cycle a load's write is older than every non-load write, so when both write one register the non-load value comes second. Writes to ``p0`` are not reported by the hardware and the model drops them too. A task that was moved at boot is compared on the core that runs it. AXI writes are compared as one stream per AXI ID (address, data and strobes in order), and final memory contents through the host window or by backdoor.
 

@@ -17,7 +17,8 @@ module pg_retire_monitor #(
     input logic [NUM_UNITS*2-1:0]  acc_write_index,
     input logic [NUM_UNITS*40-1:0] acc_write_value,
     input logic                    issue_valid,
-    input logic [9:0]              issue_pc
+    input logic [9:0]              issue_pc,
+    input logic                    selftest_busy
 );
   import pg_tb_pkg::*;
 
@@ -32,7 +33,8 @@ module pg_retire_monitor #(
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n === 1'b1) begin
+    // self-test patterns overwrite registers outside any program, so they are not retired
+    if (rst_n === 1'b1 && selftest_busy !== 1'b1) begin
       bit [63:0] load_written;
       bit [63:0] other_written;
       bit [7:0]  preds_written;

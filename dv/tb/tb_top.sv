@@ -270,7 +270,8 @@ module tb_top;
         .acc_write_index(dut.g_core[core].u_core.acc_write_index),
         .acc_write_value(dut.g_core[core].u_core.acc_write_value),
         .issue_valid(dut.g_core[core].u_core.issue_valid),
-        .issue_pc(dut.g_core[core].u_core.issue_pc)
+        .issue_pc(dut.g_core[core].u_core.issue_pc),
+        .selftest_busy(dut.g_core[core].u_core.selftest_busy)
     );
   end
 

@@ -616,6 +616,7 @@ module engine_unit_tb;
   int uncertain_bundles = 0;
   int illegal_bundles = 0;
   int rotations_seen = 0;
+  int nop_moves_seen = 0;
   bit engine_alive = 1;
 
   task automatic load_image(int core, int bundles, int illegal_percent);
@@ -732,7 +733,13 @@ module engine_unit_tb;
             failures++;
             report_case(b, fault, hist);
           end
-          if (out_bundle != in_bundle) rotations_seen++;
+          if (out_bundle != in_bundle) begin
+            bit nop_moved = 0;
+            for (int u = 0; u < NUM_UNITS; u++)
+            if (decode(in_bundle[u], cfg).nop != decode(out_bundle[u], cfg).nop) nop_moved = 1;
+            if (nop_moved) nop_moves_seen++;
+            else rotations_seen++;
+          end
         end
       end
       issue = legal ? issue_time(in_bundle, hist, cfg) : previous_issue(hist) + 1;
@@ -1085,8 +1092,10 @@ module engine_unit_tb;
         "multiple faults: %0d bundles needed repair, engine marked %0d (%0d of them with a permutation), exhaustive search finds none for %0d",
         multi_needed, multi_marked, multi_marked_with_solution, multi_none);
     $display(
-        "changed bundles %0d, illegal bundles %0d, bundles checked without the forwarding rules %0d",
-        rotations_seen, illegal_bundles, uncertain_bundles);
+        "changed bundles: %0d by a move to a NOP slot, %0d by a rotation; illegal bundles %0d, bundles checked without the forwarding rules %0d",
+        nop_moves_seen, rotations_seen, illegal_bundles, uncertain_bundles);
+    expect_true(!engine_alive || (nop_moves_seen > 0 && rotations_seen > 0 && single_marked > 0),
+                "no move to a NOP slot, no rotation or no marked bundle seen");
     $display("engine unit, %0d units, seed %0d: %0d checks, %0d failures", NUM_UNITS, seed, checks,
              failures);
     if (checks == 0) $error("no checks ran");

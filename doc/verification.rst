@@ -432,6 +432,9 @@ Formal properties
    * - ``empty``
      - with no faulty path and every operation capable on its own unit, the bundle issues on its own units in its first counted cycle
      - proved
+   * - ``modes``
+     - an operation that is not a delayed one moves to another unit only in reroute-and-split mode, and at most one in a cycle
+     - proved
    * - ``cover``
      - a later issue cycle, a rerouted operation, a forwarding wait, a delayed store and a bundle of two or more counted cycles are each reached
      - reached

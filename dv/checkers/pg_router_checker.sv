@@ -8,6 +8,7 @@ module pg_router_checker #(
     input logic advance,
     input logic bundle_valid,
     input logic interlock,
+    input logic delay_only,
     input logic [NUM_UNITS-1:0] slot_execute,
     input logic [NUM_UNITS-1:0] slot_load,
     input logic [NUM_UNITS-1:0] slot_store,
@@ -196,6 +197,17 @@ module pg_router_checker #(
   a_empty_map_one_cycle :
   assert property (counted && fmap_path == '0 && own_only |-> done && unit_select == identity);
 
+  // an operation that is not a delayed one moves only in reroute mode, and one per cycle at most
+  int reroutes;
+  always_comb begin
+    reroutes = 0;
+    for (int u = 0; u < NU; u++)
+    for (int s = 0; s < NU; s++) if (unit_select[u*NU+s] && u != s && !unit_captured[u]) reroutes++;
+  end
+
+  a_reroute_by_mode :
+  assert property (delay_only ? reroutes == 0 : reroutes <= 1);
+
   // the bundle leaves ID within the bound once its interlocks are met
   a_issue_bound :
   assert property (counted && !done |-> count_reg + 8'd1 < Bound);
@@ -216,6 +228,7 @@ bind pg_router pg_router_checker #(
     .advance(advance),
     .bundle_valid(bundle_valid),
     .interlock(interlock),
+    .delay_only(delay_only),
     .slot_execute(slot_execute),
     .slot_load(slot_load),
     .slot_store(slot_store),

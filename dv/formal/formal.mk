@@ -2,7 +2,7 @@
 
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 FORMAL_UNITS := 2 3 4
-FORMAL_CHECKS := once fault order exchange accumulator bound empty cover
+FORMAL_CHECKS := once fault order exchange accumulator bound empty modes cover
 FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),router$(units)_$(check)))
 FORMAL_TIMEOUT ?= 1800
 

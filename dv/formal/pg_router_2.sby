@@ -6,6 +6,7 @@ exchange
 accumulator
 bound
 empty
+modes
 cover
 
 [options]
@@ -25,6 +26,7 @@ exchange: read_slang --top pg_router_formal -G NUM_UNITS=2 -G CHECK=4 pg_router_
 accumulator: read_slang --top pg_router_formal -G NUM_UNITS=2 -G CHECK=5 pg_router_formal.sv pg_router.v
 bound: read_slang --top pg_router_formal -G NUM_UNITS=2 -G CHECK=3 pg_router_formal.sv pg_router.v
 empty: read_slang --top pg_router_formal -G NUM_UNITS=2 -G CHECK=7 pg_router_formal.sv pg_router.v
+modes: read_slang --top pg_router_formal -G NUM_UNITS=2 -G CHECK=8 pg_router_formal.sv pg_router.v
 cover: read_slang --top pg_router_formal -G NUM_UNITS=2 -G CHECK=6 pg_router_formal.sv pg_router.v
 prep -top pg_router_formal
 

@@ -3,7 +3,7 @@
 // free environment of the router: decode's contract as assumptions, the properties as
 // assertions, one group per CHECK value: 0 issue once, 1 faults, 2 memory order, 3 bound,
 // 4 stores kept in unit order, 5 accumulator readers first, 6 covers of the environment,
-// 7 one cycle with an empty map
+// 7 one cycle with an empty map, 8 reroutes by mode
 module pg_router_formal #(
     parameter int NUM_UNITS = 2,
     parameter int CHECK = 0
@@ -329,6 +329,16 @@ module pg_router_formal #(
         (done && unit_select == identity);
   end
 
+  // an operation that is not a delayed one moves only in reroute mode, and one per cycle at most
+  logic modes_ok;
+  always_comb begin
+    int moves;
+    moves = 0;
+    for (int u = 0; u < NU; u++)
+    for (int s = 0; s < NU; s++) if (unit_select[u*NU+s] && u != s && !unit_captured[u]) moves++;
+    modes_ok = delay_only ? moves == 0 : moves <= 1;
+  end
+
   // a counted cycle that is not the last must leave room for the bundle to finish
   assign bound_ok = !(counted && !done && count_reg + 8'd1 >= Bound);
 
@@ -341,6 +351,7 @@ module pg_router_formal #(
       if (CHECK == 4) assert (exchange_ok);
       if (CHECK == 5) assert (accumulator_ok);
       if (CHECK == 7) assert (empty_ok);
+      if (CHECK == 8) assert (modes_ok);
       if (CHECK == 6) begin
         cover (advance && issued_reg != '0 && slot_issued_now != '0);
         cover (advance && issued_reg == '0 && moved);

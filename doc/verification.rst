@@ -441,6 +441,8 @@ Formal properties
 
 The ``exchange`` counterexample is the same at every size: both load-store slots hold stores, and the first store has no static capability on its own unit (a faulty read-port mux, for example). The first issue cycle delays it and, for slot order, the second store. In the later cycle each delayed operation takes the lowest-numbered capable free unit, as :doc:`repair` specifies, so the first store lands on the second load-store unit and the second store on the first. The rule of the later issue cycles needs an exception for stores.
 
+The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_full`` to ``capability_u8_full``). All nine pass.
+
 Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which runs in every top-level simulation.
 
 Mutants

@@ -83,7 +83,6 @@ module pg_router_formal #(
   always @(posedge clk) started <= 1'b1;
   assign rst_n = started;
 
-  // ---------------------------------------------------------------------
   // bundle tracking
 
   logic [NU-1:0] slot_issued_now;
@@ -164,7 +163,6 @@ module pg_router_formal #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // decode's contract
 
   logic contract;
@@ -236,7 +234,6 @@ module pg_router_formal #(
     if (bundle_valid && issued_reg == '0 && own_write_after_load) assume (interlock);
   end
 
-  // ---------------------------------------------------------------------
   // properties
 
   function automatic logic at_most_one(logic [NU-1:0] bits);

@@ -147,7 +147,6 @@ module engine_unit_tb;
   assert property (@(posedge clk) disable iff (!rst_n) kat_done |=> !kat_done);
   assert property (@(posedge clk) disable iff (!rst_n) progress |-> busy);
 
-  // ---------------------------------------------------------------------
   // target memories and the bus responder
 
   bundle_t image_in[Depth];
@@ -402,7 +401,6 @@ module engine_unit_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // images and fault maps
 
   config_t cfg;
@@ -603,7 +601,6 @@ module engine_unit_tb;
     return text;
   endfunction
 
-  // ---------------------------------------------------------------------
   // runs
 
   int single_needed = 0;
@@ -750,6 +747,14 @@ module engine_unit_tb;
       hist[0].issue   = issue;
       if (uncertain > 0) uncertain--;
     end
+    for (int b = 0; b < image_length; b++)
+      expect_true(bundle_writes[b] == (ptcm[b] != image_in[b] ? 1 : 0), $sformatf(
+                  "%s: bundle %0d written %0d times, changed %0d",
+                  label,
+                  b,
+                  bundle_writes[b],
+                  ptcm[b] != image_in[b]
+                  ));
     for (int b = image_length; b < Depth && b < image_length + 16; b++)
       expect_true(ptcm[b] == image_in[b] && mark_mem[b] == mark_in[b], $sformatf(
                   "%s: bundle %0d beyond the image was touched", label, b));
@@ -820,7 +825,6 @@ module engine_unit_tb;
     else set_bus(100, 100, 5, 5);
   endtask
 
-  // ---------------------------------------------------------------------
   // directed cases
 
   function automatic logic [31:0] addi(int rd, int ra, int imm);
@@ -959,7 +963,6 @@ module engine_unit_tb;
     expect_bundle("accumulate with no healthy multiplier", 2, image_in[2], 1);
   endtask
 
-  // ---------------------------------------------------------------------
 
   int seed = 1;
   int single_runs = 24;

@@ -4,6 +4,7 @@ rtl/lib/pg_sync.v
 rtl/lib/pg_fifo.v
 rtl/cluster/pg_bus_slice.v
 rtl/cluster/pg_xbar_decode.v
+rtl/cluster/pg_firewall.v
 rtl/cluster/pg_xbar_arbiter.v
 rtl/cluster/pg_xbar_initiator.v
 rtl/cluster/pg_xbar_target.v

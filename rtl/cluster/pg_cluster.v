@@ -160,6 +160,7 @@ module pg_cluster #(
   wire [                                3:0] host_req_wstrb;
   wire                                       host_rsp_valid;
   wire [                               31:0] host_rsp_rdata;
+  wire [                                1:0] host_rsp_err;
   wire [                               15:0] win_base;
   wire                                       boot_request;
   wire                                       fetch_request;
@@ -264,6 +265,11 @@ module pg_cluster #(
   wire [                               31:0] barrier_limit;
   wire [                               31:0] watchdog_limit;
   wire [                      NUM_PORTS-1:0] fw_refused;
+  wire                                       boot_running;
+  wire [                      NUM_CORES-1:0] rights_local;
+  wire [                      NUM_CORES-1:0] rights_own_ptcm;
+  wire [                      NUM_CORES-1:0] rights_master;
+  wire [                      NUM_CORES-1:0] rights_host;
   wire [                               31:0] fw_address;
   wire [                                4:0] fw_initiator;
 
@@ -495,38 +501,47 @@ module pg_cluster #(
   pg_xbar #(
       .NUM_CORES(NUM_CORES)
   ) u_xbar (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .remap_core  (remap_core),
-      .remap_tasks (num_tasks),
-      .s_req_valid (init_req_valid),
-      .s_req_ready (init_req_ready),
-      .s_req_addr  (init_req_addr),
-      .s_req_write (init_req_write),
-      .s_req_len   (init_req_len),
-      .s_req_last  (init_req_last),
-      .s_req_wdata (init_req_wdata),
-      .s_req_wstrb (init_req_wstrb),
-      .s_rsp_valid (init_rsp_valid),
-      .s_rsp_ready (init_rsp_ready),
-      .s_rsp_rdata (init_rsp_rdata),
-      .s_rsp_err   (init_rsp_err),
-      .s_rsp_last  (init_rsp_last),
-      .m_req_valid (tgt_req_valid),
-      .m_req_ready (tgt_req_ready),
-      .m_req_addr  (tgt_req_addr),
-      .m_req_write (tgt_req_write),
-      .m_req_len   (tgt_req_len),
-      .m_req_last  (tgt_req_last),
-      .m_req_wdata (tgt_req_wdata),
-      .m_req_wstrb (tgt_req_wstrb),
-      .m_rsp_valid (tgt_rsp_valid),
-      .m_rsp_ready (tgt_rsp_ready),
-      .m_rsp_rdata (tgt_rsp_rdata),
-      .m_rsp_err   (tgt_rsp_err),
-      .m_rsp_last  (tgt_rsp_last),
-      .m_req_id    (tgt_req_id),
-      .m_axi_rsp_id(axi_rsp_id)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .remap_core     (remap_core),
+      .remap_tasks    (num_tasks),
+      .boot_running   (boot_running),
+      .core_halted    (core_halted),
+      .rights_local   (rights_local),
+      .rights_own_ptcm(rights_own_ptcm),
+      .rights_master  (rights_master),
+      .rights_host    (rights_host),
+      .fw_refused     (fw_refused),
+      .fw_address     (fw_address),
+      .fw_initiator   (fw_initiator),
+      .s_req_valid    (init_req_valid),
+      .s_req_ready    (init_req_ready),
+      .s_req_addr     (init_req_addr),
+      .s_req_write    (init_req_write),
+      .s_req_len      (init_req_len),
+      .s_req_last     (init_req_last),
+      .s_req_wdata    (init_req_wdata),
+      .s_req_wstrb    (init_req_wstrb),
+      .s_rsp_valid    (init_rsp_valid),
+      .s_rsp_ready    (init_rsp_ready),
+      .s_rsp_rdata    (init_rsp_rdata),
+      .s_rsp_err      (init_rsp_err),
+      .s_rsp_last     (init_rsp_last),
+      .m_req_valid    (tgt_req_valid),
+      .m_req_ready    (tgt_req_ready),
+      .m_req_addr     (tgt_req_addr),
+      .m_req_write    (tgt_req_write),
+      .m_req_len      (tgt_req_len),
+      .m_req_last     (tgt_req_last),
+      .m_req_wdata    (tgt_req_wdata),
+      .m_req_wstrb    (tgt_req_wstrb),
+      .m_rsp_valid    (tgt_rsp_valid),
+      .m_rsp_ready    (tgt_rsp_ready),
+      .m_rsp_rdata    (tgt_rsp_rdata),
+      .m_rsp_err      (tgt_rsp_err),
+      .m_rsp_last     (tgt_rsp_last),
+      .m_req_id       (tgt_req_id),
+      .m_axi_rsp_id   (axi_rsp_id)
   );
 
   pg_axi_mgr u_axi_mgr (
@@ -623,6 +638,7 @@ module pg_cluster #(
       .host_req_wstrb (host_req_wstrb),
       .host_rsp_valid (host_rsp_valid),
       .host_rsp_rdata (host_rsp_rdata),
+      .host_rsp_err   (host_rsp_err),
       .m_req_valid    (init_req_valid[PORT_HOST]),
       .m_req_ready    (init_req_ready[PORT_HOST]),
       .m_req_addr     (init_req_addr[PORT_HOST*AW+:AW]),
@@ -655,6 +671,7 @@ module pg_cluster #(
       .host_req_wstrb        (host_req_wstrb),
       .host_rsp_valid        (host_rsp_valid),
       .host_rsp_rdata        (host_rsp_rdata),
+      .host_rsp_err          (host_rsp_err),
       .s_req_valid           (tgt_req_valid[PORT_REGS]),
       .s_req_ready           (tgt_req_ready[PORT_REGS]),
       .s_req_addr            (tgt_req_addr[PORT_REGS*AW+:AW]),
@@ -741,6 +758,7 @@ module pg_cluster #(
       .repair_cfg            (repair_cfg),
       .barrier_limit         (barrier_limit),
       .watchdog_limit        (watchdog_limit),
+      .boot_running          (boot_running),
       .fw_refused            (fw_refused),
       .fw_address            (fw_address),
       .fw_initiator          (fw_initiator),
@@ -808,15 +826,19 @@ module pg_cluster #(
 
   // Coordinator side of the repair hardware, held idle until the coordinator
   // drives its repair ports: no self-test or guard start, clear DEFECT flags.
-  assign selftest_start = {NUM_CORES{1'b0}};
-  assign guard_start    = {NUM_CORES{1'b0}};
-  assign defect_flags   = {(NUM_CORES * 4) {1'b0}};
-  assign repair_status  = {(NUM_CORES * 4) {1'b0}};
+  assign selftest_start  = {NUM_CORES{1'b0}};
+  assign guard_start     = {NUM_CORES{1'b0}};
+  assign defect_flags    = {(NUM_CORES * 4) {1'b0}};
+  assign repair_status   = {(NUM_CORES * 4) {1'b0}};
 
-  // no firewall yet
-  assign fw_refused   = {NUM_PORTS{1'b0}};
-  assign fw_address   = 32'd0;
-  assign fw_initiator = 5'd0;
+  // Firewall context from the present coordinator: boot runs while it is
+  // busy, a repair port owns its FMAP words and program TCM during boot and
+  // carries the host's rights outside it. No master is elected.
+  assign boot_running    = boot_busy;
+  assign rights_local    = {NUM_CORES{boot_busy}};
+  assign rights_own_ptcm = {NUM_CORES{boot_busy}};
+  assign rights_master   = {NUM_CORES{1'b0}};
+  assign rights_host     = {NUM_CORES{!boot_busy}};
 
   // interrupt lines
   pg_sync #(

@@ -43,6 +43,7 @@ module pg_host (
     output wire [ 3:0] host_req_wstrb,
     input  wire        host_rsp_valid,
     input  wire [31:0] host_rsp_rdata,
+    input  wire [ 1:0] host_rsp_err,
 
     output wire                     m_req_valid,
     input  wire                     m_req_ready,
@@ -203,7 +204,7 @@ module pg_host (
   assign bus_done = (engine_reg == E_BUS_WAIT) && m_rsp_valid;
   assign finish_any = regs_done || bus_done;
   assign finish_rdata = regs_done ? host_rsp_rdata : m_rsp_rdata[32*engine_lane_reg+:32];
-  assign finish_resp = regs_done ? `PG_RSP_OKAY : m_rsp_err;
+  assign finish_resp = regs_done ? host_rsp_err : m_rsp_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -19,6 +19,7 @@ module pg_regs #(
     input  wire [ 3:0] host_req_wstrb,
     output wire        host_rsp_valid,
     output wire [31:0] host_rsp_rdata,
+    output wire [ 1:0] host_rsp_err,
 
     input  wire                     s_req_valid,
     output wire                     s_req_ready,
@@ -112,6 +113,7 @@ module pg_regs #(
     output wire [                               31:0] barrier_limit,
     output wire [                               31:0] watchdog_limit,
 
+    input wire                boot_running,
     input wire [NUM_INIT-1:0] fw_refused,
     input wire [        31:0] fw_address,
     input wire [         4:0] fw_initiator,
@@ -155,6 +157,8 @@ module pg_regs #(
   reg  [                            3:0] access_count_reg;
   reg                                    access_last_reg;
   reg  [                       ID_W-1:0] access_id_reg;
+  reg                                    access_refused_reg;
+  wire                                   host_refused;
   reg                                    priority_bus_reg;
 
   wire                                   response_room;
@@ -190,6 +194,7 @@ module pg_regs #(
   // responses
   reg                                    host_rsp_valid_reg;
   reg  [                     WORD_W-1:0] host_rsp_rdata_reg;
+  reg  [                            1:0] host_rsp_err_reg;
   wire                                   response_push;
   wire [                   `PG_BUS_DW:0] response_front;
 
@@ -271,7 +276,34 @@ module pg_regs #(
   assign grant_host = host_req_valid && !grant_bus;
   assign s_req_ready = access_load && (!host_req_valid || priority_bus_reg);
   assign host_req_ready = access_load && !grant_bus;
-  assign write_enable = access_fire && access_write_reg;
+  assign write_enable = access_fire && access_write_reg && !access_refused_reg;
+
+  // the host's direct writes pass the same rules as the crossbar's
+  localparam [`PG_BUS_AW-1:0] CSR_BASE = `PG_ADDR_CSR_BASE;
+  localparam PORT_HOST = 2 * NUM_CORES;
+
+  wire [`PG_BUS_AW-1:0] host_cluster_addr = {CSR_BASE[`PG_BUS_AW-1:16], host_req_addr};
+  wire [`PG_BUS_SW-1:0] host_strobe = {12'd0, host_req_wstrb} << (4 * host_req_addr[3:2]);
+  wire [  NUM_INIT-1:0] host_target = {{(NUM_INIT - 1) {1'b0}}, 1'b1} << (NUM_INIT - 1);
+
+  pg_firewall #(
+      .NUM_CORES  (NUM_CORES),
+      .INDEX      (PORT_HOST),
+      .NUM_TARGETS(NUM_INIT)
+  ) u_host_firewall (
+      .addr           (host_cluster_addr),
+      .write          (host_req_write),
+      .len            ({`PG_BUS_LEN_W{1'b0}}),
+      .wstrb          (host_strobe),
+      .target         (host_target),
+      .boot_running   (boot_running),
+      .core_halted    (core_halted),
+      .rights_local   ({NUM_CORES{1'b0}}),
+      .rights_own_ptcm({NUM_CORES{1'b0}}),
+      .rights_master  ({NUM_CORES{1'b0}}),
+      .rights_host    ({NUM_CORES{1'b0}}),
+      .refused        (host_refused)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,6 +316,7 @@ module pg_regs #(
       access_count_reg <= 4'd0;
       access_last_reg  <= 1'b0;
       access_id_reg    <= HOST_ID;
+      access_refused_reg <= 1'b0;
       priority_bus_reg <= 1'b0;
     end else if (access_load && grant_bus) begin
       access_valid_reg <= 1'b1;
@@ -295,6 +328,7 @@ module pg_regs #(
       access_count_reg <= s_req_write ? 4'd0 : s_req_len;
       access_last_reg  <= s_req_last;
       access_id_reg    <= s_req_id;
+      access_refused_reg <= 1'b0;
       priority_bus_reg <= 1'b0;
     end else if (access_load && grant_host) begin
       access_valid_reg <= 1'b1;
@@ -307,6 +341,7 @@ module pg_regs #(
       access_count_reg <= 4'd0;
       access_last_reg <= 1'b1;
       access_id_reg <= HOST_ID;
+      access_refused_reg <= host_refused;
       priority_bus_reg <= 1'b1;
     end else if (access_retire) begin
       access_valid_reg <= 1'b0;
@@ -432,6 +467,7 @@ module pg_regs #(
 
   always @(posedge clk) begin
     if (access_fire && !access_bus_reg) begin
+      host_rsp_err_reg   <= access_refused_reg ? `PG_RSP_DECERR : `PG_RSP_OKAY;
       host_rsp_rdata_reg <= lane_data(read_data, access_lane_reg);
     end
   end
@@ -666,8 +702,8 @@ module pg_regs #(
       .fw_refused            (fw_refused),
       .fw_address            (fw_address),
       .fw_initiator          (fw_initiator),
-      .host_refused          (1'b0),
-      .host_refused_address  (32'd0),
+      .host_refused          (access_fire && access_refused_reg),
+      .host_refused_address  ({CSR_BASE[`PG_BUS_AW-1:16], access_beat_reg, access_lane_reg, 2'b00}),
       .fw_event              (fw_event)
   );
 
@@ -682,6 +718,7 @@ module pg_regs #(
   assign xfer_start         = xfer_start_reg;
   assign host_rsp_valid     = host_rsp_valid_reg;
   assign host_rsp_rdata     = host_rsp_rdata_reg;
+  assign host_rsp_err       = host_rsp_err_reg;
   assign irq_host           = irq_host_reg;
 
 endmodule

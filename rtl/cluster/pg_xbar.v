@@ -7,6 +7,15 @@ module pg_xbar #(
     input wire rst_n,
     input wire [8*3-1:0] remap_core,
     input wire [3:0] remap_tasks,
+    input wire boot_running,
+    input wire [NUM_CORES-1:0] core_halted,
+    input wire [NUM_CORES-1:0] rights_local,
+    input wire [NUM_CORES-1:0] rights_own_ptcm,
+    input wire [NUM_CORES-1:0] rights_master,
+    input wire [NUM_CORES-1:0] rights_host,
+    output wire [(2*NUM_CORES+2)-1:0] fw_refused,
+    output reg [`PG_BUS_AW-1:0] fw_address,
+    output reg [`PG_AXI_ID_W-1:0] fw_initiator,
     input wire [(2*NUM_CORES+2)-1:0] s_req_valid,
     output wire [(2*NUM_CORES+2)-1:0] s_req_ready,
     input wire [(2*NUM_CORES+2)*`PG_BUS_AW-1:0] s_req_addr,
@@ -49,6 +58,7 @@ module pg_xbar #(
   wire [NUM_INIT-1:0] head_cont;
   wire [NUM_INIT*REQ_W-1:0] head_payload;
   wire [NUM_INIT-1:0] init_rsp_ready;
+  wire [NUM_INIT*`PG_BUS_AW-1:0] refused_addr;
 
   // one row per target
   wire [NUM_TGT*NUM_INIT-1:0] target_req_valid;
@@ -84,6 +94,14 @@ module pg_xbar #(
           .rst_n            (rst_n),
           .remap_core       (remap_core),
           .remap_tasks      (remap_tasks),
+          .boot_running     (boot_running),
+          .core_halted      (core_halted),
+          .rights_local     (rights_local),
+          .rights_own_ptcm  (rights_own_ptcm),
+          .rights_master    (rights_master),
+          .rights_host      (rights_host),
+          .refused          (fw_refused[init_idx]),
+          .refused_addr     (refused_addr[init_idx*`PG_BUS_AW+:`PG_BUS_AW]),
           .s_req_valid      (s_req_valid[init_idx]),
           .s_req_ready      (s_req_ready[init_idx]),
           .s_req_addr       (s_req_addr[init_idx*`PG_BUS_AW+:`PG_BUS_AW]),
@@ -108,6 +126,32 @@ module pg_xbar #(
       );
     end
   endgenerate
+
+  // refusal log: the lowest-numbered initiator refused in a cycle
+  localparam ID_W = `PG_AXI_ID_W;
+  localparam [ID_W-1:0] REPAIR_ID_BASE = `PG_ID_REPAIR_BASE;
+  localparam [ID_W-1:0] HOST_ID = `PG_ID_HOST;
+  localparam [ID_W-1:0] DEBUG_ID = `PG_ID_DEBUG;
+  integer initiator;
+
+  always @(*) begin
+    fw_address   = {`PG_BUS_AW{1'b0}};
+    fw_initiator = {ID_W{1'b0}};
+    for (initiator = NUM_INIT - 1; initiator >= 0; initiator = initiator - 1) begin
+      if (fw_refused[initiator]) begin
+        fw_address = refused_addr[initiator*`PG_BUS_AW+:`PG_BUS_AW];
+        if (initiator < NUM_CORES) begin
+          fw_initiator = initiator[ID_W-1:0];
+        end else if (initiator < 2 * NUM_CORES) begin
+          fw_initiator = REPAIR_ID_BASE + initiator[ID_W-1:0] - NUM_CORES[ID_W-1:0];
+        end else if (initiator == 2 * NUM_CORES) begin
+          fw_initiator = HOST_ID;
+        end else begin
+          fw_initiator = DEBUG_ID;
+        end
+      end
+    end
+  end
 
   // target ports
   generate

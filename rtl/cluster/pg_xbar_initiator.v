@@ -8,6 +8,14 @@ module pg_xbar_initiator #(
     input  wire                                                        rst_n,
     input  wire [                                             8*3-1:0] remap_core,
     input  wire [                                                 3:0] remap_tasks,
+    input  wire                                                        boot_running,
+    input  wire [                                       NUM_CORES-1:0] core_halted,
+    input  wire [                                       NUM_CORES-1:0] rights_local,
+    input  wire [                                       NUM_CORES-1:0] rights_own_ptcm,
+    input  wire [                                       NUM_CORES-1:0] rights_master,
+    input  wire [                                       NUM_CORES-1:0] rights_host,
+    output wire                                                        refused,
+    output wire [                                      `PG_BUS_AW-1:0] refused_addr,
     input  wire                                                        s_req_valid,
     output wire                                                        s_req_ready,
     input  wire [                                      `PG_BUS_AW-1:0] s_req_addr,
@@ -36,7 +44,7 @@ module pg_xbar_initiator #(
   localparam KEY_W = NUM_TGT + 2;
   localparam REQ_W = `PG_BUS_AW + `PG_BUS_LEN_W + `PG_BUS_DW + `PG_BUS_SW + 2;
   localparam RSP_W = `PG_BUS_DW + 3;
-  localparam SLOT_W = REQ_W + NUM_TGT + KEY_W + 2;
+  localparam SLOT_W = REQ_W + NUM_TGT + KEY_W + 3;
   localparam COUNT_W = 4;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
@@ -56,11 +64,36 @@ module pg_xbar_initiator #(
       .decode_error(decode_error)
   );
 
+  // region firewall, on the first beat of a request
+  wire firewall_refused;
+
+  pg_firewall #(
+      .NUM_CORES  (NUM_CORES),
+      .INDEX      (INDEX),
+      .NUM_TARGETS(NUM_TGT)
+  ) u_firewall (
+      .addr           (s_req_addr),
+      .write          (s_req_write),
+      .len            (s_req_len),
+      .wstrb          (s_req_wstrb),
+      .target         (decode_onehot),
+      .boot_running   (boot_running),
+      .core_halted    (core_halted),
+      .rights_local   (rights_local),
+      .rights_own_ptcm(rights_own_ptcm),
+      .rights_master  (rights_master),
+      .rights_host    (rights_host),
+      .refused        (firewall_refused)
+  );
+
+  // a refused write is answered like an unmapped address
+  wire decode_refused = firewall_refused & ~decode_error;
+  wire first_error = decode_error | decode_refused;
+  wire [NUM_TGT-1:0] first_onehot = decode_onehot & {NUM_TGT{~decode_refused}};
+
   // AXI reads and writes of one ID may complete in either order, so they
   // count as two targets for response ordering
-  wire [KEY_W-1:0] decode_key = {
-    decode_error, decode_onehot[AXI_TARGET] & s_req_write, decode_onehot
-  };
+  wire [KEY_W-1:0] decode_key = {first_error, first_onehot[AXI_TARGET] & s_req_write, first_onehot};
 
   // Later beats of a write burst take the route of its first beat, so a
   // remap table write in mid-burst cannot split the burst.
@@ -70,8 +103,9 @@ module pg_xbar_initiator #(
   reg [KEY_W-1:0] burst_key_reg;
 
   wire in_accept = s_req_valid & s_req_ready;
-  wire [NUM_TGT-1:0] in_onehot = burst_open_reg ? burst_onehot_reg : decode_onehot;
-  wire in_error = burst_open_reg ? burst_error_reg : decode_error;
+  wire [NUM_TGT-1:0] in_onehot = burst_open_reg ? burst_onehot_reg : first_onehot;
+  wire in_error = burst_open_reg ? burst_error_reg : first_error;
+  wire in_refused = ~burst_open_reg & decode_refused;
   wire [KEY_W-1:0] in_key = burst_open_reg ? burst_key_reg : decode_key;
   wire in_first = ~burst_open_reg;
 
@@ -85,8 +119,8 @@ module pg_xbar_initiator #(
 
   always @(posedge clk) begin
     if (in_accept && !burst_open_reg) begin
-      burst_onehot_reg <= decode_onehot;
-      burst_error_reg  <= decode_error;
+      burst_onehot_reg <= first_onehot;
+      burst_error_reg  <= first_error;
       burst_key_reg    <= decode_key;
     end
   end
@@ -102,6 +136,7 @@ module pg_xbar_initiator #(
     in_onehot,
     in_key,
     in_error,
+    in_refused,
     in_first
   };
 
@@ -123,9 +158,10 @@ module pg_xbar_initiator #(
   );
 
   wire [REQ_W-1:0] head_request = head_slot[SLOT_W-1-:REQ_W];
-  wire [NUM_TGT-1:0] head_onehot = head_slot[NUM_TGT+KEY_W+1:KEY_W+2];
-  wire [KEY_W-1:0] head_key = head_slot[KEY_W+1:2];
-  wire head_error = head_slot[1];
+  wire [NUM_TGT-1:0] head_onehot = head_slot[NUM_TGT+KEY_W+2:KEY_W+3];
+  wire [KEY_W-1:0] head_key = head_slot[KEY_W+2:3];
+  wire head_error = head_slot[2];
+  wire head_refused = head_slot[1];
   wire head_first = head_slot[0];
   wire head_write = head_request[REQ_W-1-`PG_BUS_AW];
   wire [`PG_BUS_LEN_W-1:0] head_len = head_request[REQ_W-2-`PG_BUS_AW-:`PG_BUS_LEN_W];
@@ -153,6 +189,10 @@ module pg_xbar_initiator #(
   wire err_rsp_last = (err_beats_reg == {`PG_BUS_LEN_W{1'b0}});
 
   assign head_pop = (|grant) | err_take;
+
+  // a refused request is logged when its first beat is answered here
+  assign refused = err_take & head_first & head_refused;
+  assign refused_addr = head_request[REQ_W-1-:`PG_BUS_AW];
 
   // response select
   wire mux_valid;

@@ -23,6 +23,7 @@ module pg_xbar_tb;
   logic rst_n = 1'b0;
   logic [23:0] remap_core;
   logic [3:0] remap_tasks;
+  fw_context_t fw_context;
   int cycle = 0;
 
   always #1 clk = ~clk;
@@ -58,6 +59,9 @@ module pg_xbar_tb;
   wire [NumPorts-1:0] m_rsp_last;
   wire [NumPorts*5-1:0] m_req_id;
   wire [4:0] axi_rsp_id;
+  wire [NumPorts-1:0] fw_refused;
+  wire [31:0] fw_address;
+  wire [4:0] fw_initiator;
 
   pg_xbar #(
       .NUM_CORES(NUM_CORES)
@@ -66,6 +70,15 @@ module pg_xbar_tb;
       .rst_n       (rst_n),
       .remap_core  (remap_core),
       .remap_tasks (remap_tasks),
+      .boot_running(fw_context.boot_running),
+      .core_halted (fw_context.halted[NUM_CORES-1:0]),
+      .rights_local(fw_context.local_rights[NUM_CORES-1:0]),
+      .rights_own_ptcm(fw_context.own_ptcm[NUM_CORES-1:0]),
+      .rights_master(fw_context.master[NUM_CORES-1:0]),
+      .rights_host (fw_context.host_rights[NUM_CORES-1:0]),
+      .fw_refused  (fw_refused),
+      .fw_address  (fw_address),
+      .fw_initiator(fw_initiator),
       .s_req_valid (s_req_valid),
       .s_req_ready (s_req_ready),
       .s_req_addr  (s_req_addr),
@@ -199,6 +212,7 @@ module pg_xbar_tb;
 
   // directed streams replace random addresses while stream_on is set
   logic stream_on = 1'b0;
+  logic fw_focus = 1'b0;
   logic stream_write = 1'b0;
   logic [31:0] stream_base[NumPorts];
   int stream_count[NumPorts];
@@ -213,6 +227,9 @@ module pg_xbar_tb;
   int target_requests[NumPorts];
   int beats_checked = 0;
   int error_codes_seen[4];
+  int refusals_expected = 0;
+  int refusals_logged = 0;
+  logic [31:0] refused_q[NumPorts][$];
 
   // scoreboard
   req_beat_t drive_q[NumPorts][$];
@@ -228,10 +245,15 @@ module pg_xbar_tb;
     logic [31:0] offset;
     kind = $urandom_range(99);
     index = $urandom_range(NUM_CORES);
+    // firewall phases aim at the guarded regions
+    if (fw_focus) kind = $urandom_range(1) ? 54 + $urandom_range(9) : $urandom_range(53);
     offset = ($urandom_range(7) == 0) ?
         32'h1_0000 + ($urandom & 32'h000E_FFFF) : ($urandom & 32'hFFFF);
     if (kind < 12) return $urandom & 32'hFFFF;
-    if (kind < 30) return 32'h1000_0000 + (index << 20) + offset;
+    // some data TCM accesses near the defect record at 0xFF00
+    if (kind < 3) return 32'hFE00 + ($urandom & 32'h01FF);
+    if (kind < 30) return 32'h1000_0000 + (index << 20) + (($urandom_range(5) == 0) ? 32'hFE00 +
+        ($urandom & 32'h01FF) : offset);
     if (kind < 42) return 32'h1800_0000 + ($urandom_range(9) << 20) + offset;
     if (kind < 54) begin
       offset = ($urandom_range(7) == 0) ?
@@ -239,8 +261,19 @@ module pg_xbar_tb;
       return 32'h2000_0000 + (index << 20) + offset;
     end
     if (kind < 64) begin
-      return ($urandom_range(7) == 0) ? 32'h3001_0000 + ($urandom & 32'h0FFE_FFFF) :
-          32'h3000_0000 + ($urandom & 32'hFFFF);
+      if ($urandom_range(7) == 0) return 32'h3001_0000 + ($urandom & 32'h0FFE_FFFF);
+      // most register accesses go where the firewall has rules
+      case ($urandom_range(8))
+        0: return 32'h3000_0000 + ($urandom & 32'h003F);
+        1: return 32'h3000_0100 + ($urandom & 32'h013F);
+        2: return 32'h3000_0400 + ($urandom & 32'h01FF);
+        3: return 32'h3000_0800 + ($urandom & 32'h00FF);
+        4: return 32'h3000_1000 + ($urandom_range(NUM_CORES) << 8) + ($urandom & 32'h007F);
+        5: return 32'h3000_1040 + ($urandom_range(NUM_CORES) << 8) + ($urandom & 32'h002F);
+        6: return 32'h3000_1000 + ($urandom & 32'h0FFF);
+        7: return 32'h3000_1000 + ($urandom_range(15) << 8) + ($urandom_range(2) << 4);
+        default: return 32'h3000_0000 + ($urandom & 32'hFFFF);
+      endcase
     end
     if (kind < 90) return 32'h4000_0000 + $urandom_range(32'hBFFF_FFFF);
     case ($urandom_range(
@@ -261,17 +294,14 @@ module pg_xbar_tb;
     int target;
     int id;
     req_beat_t beat;
+    req_beat_t beats[$];
     rsp_beat_t rsp;
+    logic refused;
 
     target = reference_target(NUM_CORES, port, addr, remap_core, remap_tasks);
     id = id_of_initiator(NUM_CORES, port);
-    code = (target < 0) ? RspDecerr : error_pattern(addr);
-    requests_issued++;
-    if (target < 0) decode_errors++;
-    else target_requests[target]++;
-    error_codes_seen[code]++;
 
-    // request beats, as driven and as expected at the target
+    // request beats, as driven
     for (int index = 0; index <= (write ? int'(len) : 0); index++) begin
       line = {addr[31:4], 4'h0} + 32'(16 * index);
       beat.addr = (index == 0) ? addr : line;
@@ -280,11 +310,30 @@ module pg_xbar_tb;
       beat.last = write ? (index == int'(len)) : 1'b1;
       beat.wdata = {$urandom, $urandom, $urandom, $urandom};
       beat.wstrb = write ? 16'($urandom_range(16'hFFFF, 1)) : 16'h0000;
-      drive_q[port].push_back(beat);
+      beats.push_back(beat);
+    end
+
+    // a refused write reaches no target and is answered DECERR by the crossbar
+    refused = reference_refused(NUM_CORES, port, addr, write, len, beats[0].wstrb, target, fw_context);
+    if (refused) begin
+      refusals_expected++;
+      refused_q[port].push_back(addr);
+      target = -1;
+    end
+
+    code = (target < 0) ? RspDecerr : error_pattern(addr);
+    requests_issued++;
+    if (target < 0 && !refused) decode_errors++;
+    else if (target >= 0) target_requests[target]++;
+    error_codes_seen[code]++;
+
+    // as expected at the target
+    foreach (beats[index]) begin
+      drive_q[port].push_back(beats[index]);
       if (target == AxiPort) begin
-        if (write) expect_w_q[id].push_back(beat);
+        if (write) expect_w_q[id].push_back(beats[index]);
       end else if (target >= 0) begin
-        expect_req_q[target][port].push_back(beat);
+        expect_req_q[target][port].push_back(beats[index]);
       end
     end
     if (target == AxiPort) begin
@@ -315,7 +364,10 @@ module pg_xbar_tb;
       stream_count[port]++;
     end else begin
       addr = random_address();
-      len = ($urandom_range(2) == 0) ? 4'h0 : 4'($urandom_range(15));
+      if (fw_focus) len = ($urandom_range(9) < 7) ? 4'h0 : 4'($urandom_range(15));
+      else len = ($urandom_range(2) == 0) ? 4'h0 : 4'($urandom_range(15));
+      // short bursts over the fault-map words
+      if (fw_focus && addr[31:12] == 20'h3000_1 && $urandom_range(1) == 1) len = 4'($urandom_range(3));
       write = $urandom_range(1) == 1;
       page_beat = int'(addr[11:4]);
       if (page_beat + int'(len) > 255) addr[11:4] = 8'(255 - int'(len));
@@ -374,6 +426,34 @@ module pg_xbar_tb;
       end
     end
   endgenerate
+
+  // refusal log: every refused request once, in order per initiator, the
+  // lowest-numbered initiator of a cycle on the address and ID outputs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic lowest_seen;
+      lowest_seen = 1'b0;
+      for (int index = 0; index < NumPorts; index++) begin
+        if (fw_refused[index]) begin
+          refusals_logged++;
+          if (refused_q[index].size() == 0) begin
+            $error("initiator %0d: refusal logged for no refused request", index);
+            errors++;
+          end else begin
+            logic [31:0] expected;
+            expected = refused_q[index].pop_front();
+            if (!lowest_seen && (fw_address != expected ||
+                                 int'(fw_initiator) != id_of_initiator(NUM_CORES, index))) begin
+              $error("refusal log: address %h initiator %0d, expected %h and %0d", fw_address,
+                     fw_initiator, expected, id_of_initiator(NUM_CORES, index));
+              errors++;
+            end
+          end
+          lowest_seen = 1'b1;
+        end
+      end
+    end
+  end
 
   function automatic void check_response(int initiator);
     rsp_beat_t expected;
@@ -656,6 +736,7 @@ module pg_xbar_tb;
   function automatic void flush_expectations();
     for (int index = 0; index < NumPorts; index++) begin
       drive_q[index].delete();
+      refused_q[index].delete();
       expect_rsp_q[index].delete();
       budget[index] = 0;
       for (int target = 0; target < NumPorts; target++) expect_req_q[target][index].delete();
@@ -678,6 +759,12 @@ module pg_xbar_tb;
     end
     if (left != 0) begin
       $error("%s: %0d expected request beats never reached a target", phase, left);
+      errors++;
+    end
+    left = 0;
+    for (int index = 0; index < NumPorts; index++) left += refused_q[index].size();
+    if (left != 0) begin
+      $error("%s: %0d refused requests never logged", phase, left);
       errors++;
     end
   endfunction
@@ -717,6 +804,24 @@ module pg_xbar_tb;
   task automatic random_remap();
     for (int index = 0; index < 8; index++) remap_core[3*index+:3] = 3'($urandom_range(7));
     remap_tasks = 4'($urandom_range(15));
+  endtask
+
+  // changed only between phases, with nothing in flight
+  task automatic random_context(logic boot_running);
+    fw_context.boot_running = boot_running;
+    fw_context.halted = 8'($urandom);
+    fw_context.local_rights = 8'($urandom);
+    fw_context.own_ptcm = 8'($urandom);
+    fw_context.master = 8'($urandom) & 8'($urandom);
+    fw_context.host_rights = 8'($urandom);
+    $display("firewall context: boot %0b halted %h local %h own %h master %h host %h", fw_context.boot_running,
+             fw_context.halted, fw_context.local_rights, fw_context.own_ptcm, fw_context.master,
+             fw_context.host_rights);
+  endtask
+
+  task automatic open_context();
+    fw_context = '{boot_running: 1'b0, halted: 8'hFF, local_rights: 8'h00, own_ptcm: 8'h00,
+                   master: 8'h00, host_rights: 8'hFF};
   endtask
 
   task automatic reset_cycles(int cycles, logic first_access);
@@ -828,6 +933,7 @@ module pg_xbar_tb;
     for (int index = 0; index < 4; index++) error_codes_seen[index] = 0;
     for (int index = 0; index < 8; index++) remap_core[3*index+:3] = 3'(index);
     remap_tasks = 4'(NUM_CORES);
+    open_context();
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
 
     repeat (4) @(posedge clk);
@@ -849,9 +955,18 @@ module pg_xbar_tb;
     run_phase("random", REQUESTS);
     for (int round = 0; round < 4; round++) begin
       random_remap();
+      random_context(1'($urandom));
       set_pace(80, 50, 3);
       run_phase($sformatf("remap-%0d", round), REQUESTS / 3);
     end
+    fw_focus = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      random_context(round[0]);
+      set_pace(80, 50, 3);
+      run_phase($sformatf("firewall-%0d", round), REQUESTS);
+    end
+    fw_focus = 1'b0;
+    open_context();
     for (int index = 0; index < 8; index++) remap_core[3*index+:3] = 3'(index);
     remap_tasks = 4'(NUM_CORES);
     set_pace(90, 15, 10);
@@ -871,6 +986,11 @@ module pg_xbar_tb;
     $display("target %0d requests %0d", index, target_requests[index]);
     $display("codes generated: okay %0d slverr %0d decerr %0d", error_codes_seen[0],
              error_codes_seen[2], error_codes_seen[3]);
+    $display("refusals expected %0d, logged %0d", refusals_expected, refusals_logged);
+    if (refusals_expected == 0) begin
+      $error("no write was refused, so the firewall went unchecked");
+      errors++;
+    end
     // Checker failures are reported by the simulator and set its exit code.
     if (errors == 0) $display("scoreboard clean, NUM_CORES=%0d", NUM_CORES);
     else $fatal(1, "scoreboard found %0d errors, NUM_CORES=%0d", errors, NUM_CORES);

@@ -50,6 +50,118 @@ package pg_xbar_tb_pkg;
     return -1;
   endfunction
 
+  // Firewall context, as the coordinator and the cores drive it
+  typedef struct packed {
+    logic       boot_running;
+    logic [7:0] halted;
+    logic [7:0] local_rights;
+    logic [7:0] own_ptcm;
+    logic [7:0] master;
+    logic [7:0] host_rights;
+  } fw_context_t;
+
+  typedef enum int {
+    RegFree,
+    RegHost,
+    RegBoot,
+    RegBootHalted,
+    RegFmap,
+    RegKey
+  } reg_rule_t;
+
+  // write rule of one register word, from the register and access-rights tables
+  function automatic reg_rule_t reg_rule(logic [15:0] offset, output int core);
+    core = 0;
+    if (offset inside {16'h0018, 16'h001C, 16'h0028, 16'h0030, 16'h0034}) return RegBoot;
+    if (offset inside {16'h0008, 16'h0010, 16'h0014, 16'h0020, 16'h003C}) return RegHost;
+    if (offset >= 16'h0100 && offset < 16'h0220) return RegBoot;
+    if (offset >= 16'h0400 && offset < 16'h0600) begin
+      core = (offset - 16'h0400) / 64;
+      case ((offset - 16'h0400) % 64)
+        'h00, 'h08: return RegBoot;
+        'h0C, 'h3C: return RegHost;
+        default: return RegFree;
+      endcase
+    end
+    if (offset >= 16'h0600 && offset <= 16'h0680) return RegHost;
+    if (offset >= 16'h0800 && offset < 16'h0900) begin
+      core = (offset - 16'h0800) / 32;
+      return ((offset - 16'h0800) % 32 < 8) ? RegBoot : RegFree;
+    end
+    if (offset >= 16'h1000 && offset < 16'h1800) begin
+      core = (offset - 16'h1000) / 256;
+      case ((offset - 16'h1000) % 256) inside
+        ['h00 : 'h24]: return RegFmap;
+        'h44, 'h64, 'h6C: return RegBootHalted;
+        'h60: return RegKey;
+        default: return RegFree;
+      endcase
+    end
+    return RegFree;
+  endfunction
+
+  // Reference firewall: whether a write request, decoded to target, is
+  // refused. A burst is refused as a whole when any beat would be.
+  function automatic logic reference_refused(int num_cores, int port, logic [31:0] addr,
+                                             logic write, logic [3:0] len, logic [15:0] first_strb,
+                                             int target, fw_context_t context_now);
+    logic lsu;
+    logic repair;
+    logic host_like;
+    int own;
+    int core;
+    logic [31:0] last_line;
+    if (!write || target < 0 || target == 2 * num_cores) return 1'b0;
+    lsu = port < num_cores;
+    repair = port >= num_cores && port < 2 * num_cores;
+    own = port % num_cores;
+    host_like = (!lsu && !repair) || (repair && context_now.host_rights[own]);
+
+    // data TCMs: only the defect record at 0xFF00 is guarded
+    if (target < num_cores) begin
+      last_line = {16'h0, addr[15:4], 4'h0} + 32'(16 * int'(len));
+      if (last_line < 32'hFF00) return 1'b0;
+      return !(host_like || ((lsu || repair) && own == target));
+    end
+
+    // program TCMs and their marks
+    if (target < 2 * num_cores) begin
+      core = target - num_cores;
+      if (host_like && context_now.halted[core] && !context_now.boot_running) return 1'b0;
+      if (repair && own == core && context_now.own_ptcm[core]) return 1'b0;
+      if (repair && context_now.master[own]) return 1'b0;
+      return 1'b1;
+    end
+
+    // register block
+    if (lsu) return 1'b1;
+    if (len != 0) begin
+      core = int'(addr[10:8]);
+      if (addr[15:11] != 5'b00010 || core >= num_cores || int'(addr[7:4]) + int'(len) > 2) return 1'b1;
+      return !((repair && own == core && context_now.local_rights[core]) ||
+               (host_like && context_now.halted[core] && !context_now.boot_running));
+    end
+    for (int word = 0; word < 4; word++) begin
+      reg_rule_t rule;
+      logic allowed;
+      if (first_strb[4*word+:4] == 4'h0) continue;
+      rule = reg_rule({addr[15:4], 2'(word), 2'b00}, core);
+      if (core >= num_cores && rule inside {RegBootHalted, RegFmap, RegKey}) rule = RegFree;
+      case (rule)
+        RegHost: allowed = host_like;
+        RegBoot: allowed = host_like && !context_now.boot_running;
+        RegBootHalted: allowed = host_like && !context_now.boot_running && context_now.halted[core];
+        RegFmap:
+        allowed = (repair && own == core && context_now.local_rights[core]) ||
+            (host_like && !context_now.boot_running && context_now.halted[core]);
+        RegKey: allowed = repair && own == core;
+        default: allowed = 1'b1;
+      endcase
+      if (!allowed) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Target models answer with data and codes that follow from the address
   // alone, so that the expected response of every request is known when it
   // is generated.

@@ -485,9 +485,13 @@ The region firewall checks every crossbar request before arbitration, and the sa
    * - external memory
      - every initiator
 
-A core's load-store port writes nothing in the register block. Core *k*'s repair port works with the rights of whatever started it. A transfer or rebinding started by the host through XFER_k or REPAIR_CTRL has the host's rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
+A core's load-store port writes nothing in the register block. Writes to RO registers and unused offsets of the block are accepted from every other initiator, and they have no effect. Core *k*'s repair port works with the rights of whatever started it. A transfer or rebinding started by the host through XFER_k or REPAIR_CTRL has the host's rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
 
-The current RTL has no firewall and no repair privilege. Every decoded write is taken, and a write to a boot register during boot changes the register. The coordinator ignores CORE_k CTRL.START and HALT while boot runs.
+A write burst is checked once, on its first beat, and is refused as a whole when any of its beats would be refused. A burst into a data TCM is checked against the defect record when any beat reaches offset 0xFF00. A single-beat write into the register block is refused when any word with a set strobe is refused. A register write burst of more than one beat is accepted only inside the fault-map words of one existing core (offsets 0x00 to 0x2F of its REPAIR_k block, which the FMAP rule then governs), and refused anywhere else.
+
+FW_ADDR holds the cluster address of the refused request's first beat. A refused direct register write of the host is logged with ``0x3000_0000`` plus its offset and initiator 16. When several initiators are refused in one cycle, each refusal is counted, and the one with the lowest crossbar port index (the host's direct access before all of them) is logged in FW_ADDR and FW_INFO.
+
+In the current RTL the coordinator does not yet drive the rights. Boot counts as running while STATUS.BUSY is set, every repair port has the local rights and the privilege for its own program TCM during boot and the host's rights outside it, and no repair port is master. The coordinator ignores CORE_k CTRL.START and HALT while boot runs.
 
 Transfer descriptors
 --------------------
@@ -617,3 +621,5 @@ Where requests meet
      - only the one that follows its own low half is accepted
    * - data TCM accesses
      - as listed in :doc:`memory`
+   * - an initiator that pauses between the beats of a write burst, and other initiators on the same target
+     - the target stays locked to the burst until its last beat, and the others wait. Every initiator of the cluster starts a write burst only with all its beats at hand, so consecutive beats of a burst leave the initiator at most 32 cycles apart

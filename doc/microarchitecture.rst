@@ -94,7 +94,7 @@ Crossbar ports
      - debug module
      - register block
 
-The crossbar arbitrates each target round robin among the initiators. Every initiator and target port has a register slice on its request path and on its response path, so a request takes two cycles from initiator to target and a response two cycles back. The crossbar decodes the address and answers unmapped addresses itself with DECERR. A target decodes only the offset bits inside its own window. An initiator sends a request to a new target only after every response to its earlier requests has returned, which keeps its responses in order without a reorder buffer. For this rule AXI reads and AXI writes count as two separate targets, because the AXI4 manager may complete them in either order. The firewall checks every request before arbitration and answers a refused one itself with DECERR. The current RTL has no firewall, so every decoded request reaches its target. With each request to the AXI4 manager target the crossbar passes the sideband ``s_axi_req_id`` (5 bits), the initiator's AXI ID: core *k*'s load-store port *k*, core *k*'s repair port 8 + *k*, the host window 16, the debug module 17.
+The crossbar arbitrates each target round robin among the initiators. Every initiator and target port has a register slice on its request path and on its response path, so a request takes two cycles from initiator to target and a response two cycles back. The crossbar decodes the address and answers unmapped addresses itself with DECERR. A target decodes only the offset bits inside its own window. An initiator sends a request to a new target only after every response to its earlier requests has returned, which keeps its responses in order without a reorder buffer. For this rule AXI reads and AXI writes count as two separate targets, because the AXI4 manager may complete them in either order. The firewall (``pg_firewall``) sits in every initiator port behind the address decode, so it checks each request before arbitration. It decides on the first beat of a write, from the decoded target, the address, the burst length and the strobes, and a refused request then takes the path of an unmapped address: the crossbar absorbs its beats and answers DECERR itself. The register block runs a copy of it on the host's direct register writes. With each request to the AXI4 manager target the crossbar passes the sideband ``s_axi_req_id`` (5 bits), the initiator's AXI ID: core *k*'s load-store port *k*, core *k*'s repair port 8 + *k*, the host window 16, the debug module 17.
 
 The coordinator hands transfers of the local and global phases to a transfer controller directly as descriptor words, without placing descriptors in memory. The repair port's requests carry the rights of whatever started the transfer, as listed in :doc:`interface`.
 
@@ -294,7 +294,7 @@ Engine ports
 Repair port
 ~~~~~~~~~~~
 
-``pg_repair_port`` joins the transfer controller, the self-test unit and the engine of core *k* onto crossbar initiator NUM_CORES + *k*. It grants one client at a time and changes the grant only between bursts when the granted client has no response outstanding, so responses need no routing table. It reports ``progress`` (a request or response beat, or a request waiting for ready) to the coordinator's watchdog.
+``pg_repair_port`` joins the transfer controller, the self-test unit and the engine of core *k* (clients 0, 1 and 2) onto crossbar initiator NUM_CORES + *k*. It grants one client at a time and changes the grant only between bursts when the granted client has no response outstanding and no request waiting for ready, so responses need no routing table. When another client requests at such a point, the grant moves to the next requesting client in round-robin order, and the granted client's request is held back in that cycle. It reports ``progress`` (a request or response beat, or a request waiting for ready) to the coordinator's watchdog, one cycle later. In the current RTL the engine client stays idle.
 
 Coordinator, register block and firewall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -383,6 +383,6 @@ Coordinator, register block and firewall
      - NC each
      - the rights of repair port *k* (:doc:`interface`): own FMAP before the report, own program TCM after guard and key, every program TCM in the global phase, or the rights of the host that started its transfer or rebinding
    * - ``fw_refused``, ``fw_address``, ``fw_initiator``
-     - crossbar and register block, register block
-     - 1, 32, 5
-     - one refused write, logged in FW_ADDR and FW_INFO
+     - crossbar, register block
+     - 2*NC+2, 32, 5
+     - bit *i*: initiator port *i* had a write refused in this cycle. Address and AXI-numbered initiator of the lowest such port, for FW_ADDR and FW_INFO

@@ -1,7 +1,8 @@
 `include "pg_defs.vh"
 
 module pg_xbar_checker #(
-    parameter int NUM_CORES = 4
+    parameter int NUM_CORES = 4,
+    parameter int BURST_GAP = 32
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -289,6 +290,25 @@ module pg_xbar_checker #(
           m_req_id[port*`PG_AXI_ID_W+:`PG_AXI_ID_W]
       ) >= 0)
       else $error("a_req_id port %0d", port);
+
+      // Bounded progress: a target locked to a write burst sees the next
+      // beat within BURST_GAP cycles, so no initiator parks it mid-burst.
+      logic burst_locked;
+      int burst_gap;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          burst_locked <= 1'b0;
+          burst_gap <= 0;
+        end else begin
+          if (m_req_valid[port] && m_req_ready[port]) burst_locked <= m_req_write[port] && !m_req_last[port];
+          burst_gap <= (burst_locked && !m_req_valid[port]) ? burst_gap + 1 : 0;
+        end
+      end
+
+      a_burst_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) burst_gap <= BURST_GAP)
+      else $error("a_burst_progress port %0d", port);
 
       c_burst_wait :
       cover property (@(posedge clk) disable iff (!rst_n)

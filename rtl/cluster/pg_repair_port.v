@@ -48,6 +48,8 @@ module pg_repair_port #(
   reg                       burst_open_reg;
   reg                       stalled_reg;
   reg                       progress_reg;
+  reg                       served_reg;
+  reg                       sel_valid;
 
   // next client in round-robin order after the granted one
   reg     [NUM_CLIENTS-1:0] next_grant;
@@ -69,12 +71,12 @@ module pg_repair_port #(
 
   // The grant moves only with no burst open, nothing outstanding and no
   // request left waiting, so every response belongs to the granted client.
+  // A client that requests keeps the grant for at least one request.
   wire idle = (outstanding_reg == {COUNT_W{1'b0}}) && !burst_open_reg && !stalled_reg;
-  wire switch = idle && (|others);
+  wire switch = idle && (|others) && (!sel_valid || served_reg);
 
   // granted client
   reg [AW-1:0] sel_addr;
-  reg sel_valid;
   reg sel_write;
   reg [LW-1:0] sel_len;
   reg sel_last;
@@ -117,9 +119,13 @@ module pg_repair_port #(
       burst_open_reg  <= 1'b0;
       stalled_reg     <= 1'b0;
       progress_reg    <= 1'b0;
+      served_reg      <= 1'b0;
     end else begin
       if (switch) begin
-        grant_reg <= next_grant;
+        grant_reg  <= next_grant;
+        served_reg <= 1'b0;
+      end else if (req_done) begin
+        served_reg <= 1'b1;
       end
       if (req_done && !rsp_done) begin
         outstanding_reg <= outstanding_reg + 1'b1;

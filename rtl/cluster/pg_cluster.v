@@ -242,6 +242,12 @@ module pg_cluster #(
   wire [NUM_CORES*NUM_UNITS*NUM_UNITS*4-1:0] fmap_path;
   wire [                      NUM_CORES-1:0] router_delay_only;
   wire [                    NUM_CORES*4-1:0] class_healthy;
+  wire [                      NUM_CORES-1:0] fmap_empty;
+  wire                                       remap_write;
+  wire [                                2:0] remap_task;
+  wire [                                2:0] remap_value;
+  wire [                      NUM_CORES-1:0] entry_write;
+  wire [                 NUM_CORES*PC_W-1:0] entry_value;
   wire [                   NUM_CORES*32-1:0] perf_reroutes;
   wire [                   NUM_CORES*32-1:0] perf_fallback;
   wire [                   NUM_CORES*32-1:0] perf_fallback_unmarked;
@@ -743,6 +749,12 @@ module pg_cluster #(
       .fmap_path             (fmap_path),
       .router_delay_only     (router_delay_only),
       .class_healthy         (class_healthy),
+      .fmap_empty            (fmap_empty),
+      .remap_write           (remap_write),
+      .remap_task            (remap_task),
+      .remap_value           (remap_value),
+      .entry_write           (entry_write),
+      .entry_value           (entry_value),
       .perf_reroutes         (perf_reroutes),
       .perf_fallback         (perf_fallback),
       .perf_fallback_unmarked(perf_fallback_unmarked),
@@ -829,6 +841,11 @@ module pg_cluster #(
   assign selftest_start  = {NUM_CORES{1'b0}};
   assign guard_start     = {NUM_CORES{1'b0}};
   assign defect_flags    = {(NUM_CORES * 4) {1'b0}};
+  assign remap_write     = 1'b0;
+  assign remap_task      = 3'd0;
+  assign remap_value     = 3'd0;
+  assign entry_write     = {NUM_CORES{1'b0}};
+  assign entry_value     = {(NUM_CORES * PC_W) {1'b0}};
   assign repair_status   = {(NUM_CORES * 4) {1'b0}};
 
   // Firewall context from the present coordinator: boot runs while it is
@@ -880,6 +897,7 @@ module pg_cluster #(
     init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
     class_healthy,
+    fmap_empty,
     selftest_busy,
     selftest_done,
     diag_done,

@@ -113,6 +113,13 @@ module pg_regs #(
     output wire [                               31:0] barrier_limit,
     output wire [                               31:0] watchdog_limit,
 
+    output wire [         NUM_CORES-1:0] fmap_empty,
+    input  wire                          remap_write,
+    input  wire [                   2:0] remap_task,
+    input  wire [                   2:0] remap_value,
+    input  wire [         NUM_CORES-1:0] entry_write,
+    input  wire [NUM_CORES*`PG_PC_W-1:0] entry_value,
+
     input wire                boot_running,
     input wire [NUM_INIT-1:0] fw_refused,
     input wire [        31:0] fw_address,
@@ -604,10 +611,13 @@ module pg_regs #(
       localparam [BEAT_W-1:0] CORE_ECC_BEAT = 12'h043 + 4 * gk;
       localparam [BEAT_W-1:0] XFER_BEAT = 12'h080 + 2 * gk;
       localparam [2:0] REMAP_RESET = gk;
+      localparam [2:0] REMAP_INDEX = gk;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           remap_reg[gk] <= REMAP_RESET;
+        end else if (remap_write && (remap_task == REMAP_INDEX)) begin
+          remap_reg[gk] <= remap_value;
         end else if (write_enable && (access_beat_reg == REMAP_BEAT) &&
                      access_wstrb_reg[4*LANE]) begin
           remap_reg[gk] <= access_wdata_reg[32*LANE+:3];
@@ -620,18 +630,25 @@ module pg_regs #(
           core_halt_reg[gk]  <= 1'b0;
           entry_reg[gk]      <= {`PG_PC_W{1'b0}};
           vbase_reg[gk]      <= VBASE_RESET;
-        end else if (write_enable && (access_beat_reg == CORE_BEAT)) begin
-          core_start_reg[gk] <= access_wdata_reg[0] && access_wstrb_reg[0];
-          core_halt_reg[gk] <= access_wdata_reg[1] && access_wstrb_reg[0];
-          entry_reg[gk] <= merge_pc(
-              entry_reg[gk], access_wdata_reg[64+:`PG_PC_W], access_wstrb_reg[9:8]
-          );
-          vbase_reg[gk] <= merge_pc(
-              vbase_reg[gk], access_wdata_reg[96+:`PG_PC_W], access_wstrb_reg[13:12]
-          );
         end else begin
-          core_start_reg[gk] <= 1'b0;
-          core_halt_reg[gk]  <= 1'b0;
+          if (write_enable && (access_beat_reg == CORE_BEAT)) begin
+            core_start_reg[gk] <= access_wdata_reg[0] && access_wstrb_reg[0];
+            core_halt_reg[gk] <= access_wdata_reg[1] && access_wstrb_reg[0];
+            entry_reg[gk] <= merge_pc(
+                entry_reg[gk], access_wdata_reg[64+:`PG_PC_W], access_wstrb_reg[9:8]
+            );
+            vbase_reg[gk] <= merge_pc(
+                vbase_reg[gk], access_wdata_reg[96+:`PG_PC_W], access_wstrb_reg[13:12]
+            );
+          end else begin
+            core_start_reg[gk] <= 1'b0;
+            core_halt_reg[gk]  <= 1'b0;
+          end
+
+          // the coordinator's release value wins over a host write in the same cycle
+          if (entry_write[gk]) begin
+            entry_reg[gk] <= entry_value[`PG_PC_W*gk+:`PG_PC_W];
+          end
         end
       end
 
@@ -684,6 +701,7 @@ module pg_regs #(
       .fmap_path             (fmap_path),
       .router_delay_only     (router_delay_only),
       .class_healthy         (class_healthy),
+      .fmap_empty            (fmap_empty),
       .perf_reroutes         (perf_reroutes),
       .perf_fallback         (perf_fallback),
       .perf_fallback_unmarked(perf_fallback_unmarked),

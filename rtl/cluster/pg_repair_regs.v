@@ -22,6 +22,7 @@ module pg_repair_regs #(
     output wire [NUM_CORES*NUM_UNITS*NUM_UNITS*4-1:0] fmap_path,
     output wire [NUM_CORES-1:0] router_delay_only,
     output wire [NUM_CORES*4-1:0] class_healthy,
+    output wire [NUM_CORES-1:0] fmap_empty,
 
     input wire [NUM_CORES*32-1:0] perf_reroutes,
     input wire [NUM_CORES*32-1:0] perf_fallback,
@@ -322,6 +323,8 @@ module pg_repair_regs #(
 
         assign router_delay_only[gk] = delay_only_reg;
         assign class_healthy[4*gk+:4] = healthy;
+        assign fmap_empty[gk] = !(|{op_reg, mux_reg, path_reg[0], path_reg[1], path_reg[2], path_reg[3],
+            path_reg[4], path_reg[5], path_reg[6], path_reg[7]});
         assign key_done[gk] = key_done_reg;
         assign repair_ctrl_selftest[gk] = ctrl_selftest_reg;
         assign repair_ctrl_rebind[gk] = ctrl_rebind_reg;

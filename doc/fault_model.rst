@@ -51,7 +51,7 @@ Each core's fault map is stored in the core's repair block in the register block
      - FMAP_PATH_c
      - paths into consumer unit *c*: bit ``16*k + 2*p + q`` for operand *k* (0 A, 1 B), producer unit *p* and path *q* (0 result, 1 write-back)
 
-At the default build the map holds 18 operator bits, 12 mux bits and 144 path bits. The map is written by self-test diagnosis or by the host (the rights are listed in :doc:`interface`), and it changes only while the core is halted. The current RTL has neither the fault map nor the router that holds it.
+At the default build the map holds 18 operator bits, 12 mux bits and 144 path bits. The map is written by self-test diagnosis or by the host (the rights are listed in :doc:`interface`), and it changes only while the core is halted.
 
 Fault-plant nets
 ----------------

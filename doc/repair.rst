@@ -19,7 +19,7 @@ Conditions 1 and 2 are the static capability, computed in IF2 from the operator 
 
 An operator class is healthy in a core when at least one unit has a healthy operator of that class and two healthy read-port muxes. The class MEM is healthy when at least one load-store unit has two healthy read-port muxes. An operation is unrepairable when no unit of its core has the static capability for it.
 
-In the current RTL every operation runs on the unit of its slot, and only condition 4 is applied, as the interlock of the multi-cycle operation rule.
+In the current RTL ``pg_capability`` computes conditions 1 and 2 in IF2 for every slot on every unit, and the result is registered into ID with the bundle. Condition 4 is applied on an operation's own unit as the interlock of the multi-cycle operation rule, before the router runs, and by the router on every other unit it considers.
 
 Fault-aware router
 ------------------
@@ -28,7 +28,12 @@ The router sits in ID. It sees the decoded bundle, the static capability from IF
 
 A unit is idle in a bundle when its slot holds a NOP, and unit 0 is also idle when slot 0 holds BR, LOOP, RETI or HALT.
 
-The router is not in the current RTL. Decode issues every bundle in one cycle, and the fallback mark is fetched with the bundle but not used.
+The router is built as described in ``pg_router``, which decode instantiates (its ports are listed in :doc:`microarchitecture`). The points below, where the current RTL chooses among orders the specification leaves open or is more cautious than it, are part of its behaviour:
+
+* In a later issue cycle the delayed operations that are neither stores nor accumulator writes take their units first, in slot order, and the stores and accumulator writes follow, in slot order. A store then meets a delayed load of a higher slot in the same cycle instead of waiting a cycle for it.
+* A store is rerouted only when it is the only store of its bundle, and in a later issue cycle a store takes a unit only above the units of the stores that issue before it in that cycle, or waits. With the two load-store units of every build this never costs a cycle.
+* A forwarding wait is also taken when the operation whose path is faulty would be delayed anyway to keep bundle order.
+* An MFSR of CYCLE that is delayed returns the counter of its own issue cycle.
 
 First issue cycle
 ~~~~~~~~~~~~~~~~~

@@ -18,6 +18,16 @@ module pg_frontend_checker #(
     input logic [NUM_UNITS-1:0] issue_use_b,
     input logic [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_a,
     input logic [NUM_UNITS*2*NUM_UNITS-1:0] issue_forward_b,
+    input logic [NUM_UNITS-1:0] issue_capture,
+    input logic [NUM_UNITS-1:0] issue_captured,
+    input logic [NUM_UNITS*3-1:0] fmap_op,
+    input logic [NUM_UNITS*2-1:0] fmap_mux,
+    input logic [NUM_UNITS*NUM_UNITS*4-1:0] fmap_path,
+    input logic router_split,
+    input logic router_first,
+    input logic router_wait,
+    input logic id_stop,
+    input logic id_exception,
     input logic issue_bundle_valid,
     input logic [`PG_PC_W-1:0] issue_pc,
     input logic s_ptcm_req_valid,
@@ -119,8 +129,23 @@ module pg_frontend_checker #(
   a_no_entry_under_hold :
   assert property (hold |=> !issue_bundle_valid);
 
+  // a later issue cycle of a split bundle carries delayed operations only
   a_new_packet_is_a_bundle :
-  assert property (!$past(hold) && (|issue_valid) |-> issue_bundle_valid);
+  assert property (!$past(hold) && (|issue_valid) && !issue_bundle_valid |->
+                   (issue_valid & ~issue_captured) == '0);
+
+  a_capture_in_first_cycle :
+  assert property (!$past(hold) && (|issue_capture) |-> issue_bundle_valid);
+
+  // router
+  a_split_not_stopped :
+  assert property (router_split |-> !id_stop && !id_exception);
+
+  a_split_no_wait :
+  assert property (router_split |-> !router_first && !router_wait);
+
+  a_split_ends :
+  assert property (router_split && !hold |-> ##[0:2*NUM_UNITS] !router_split || hold);
 
   a_one_writer_per_register :
   assert property (!duplicate_writer(issue_valid, issue_class, issue_op, issue_rd));
@@ -140,6 +165,45 @@ module pg_frontend_checker #(
   generate
     for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit
       wire [2:0] class_field = issue_class[unit*3+:3];
+
+      a_capture_lane_quiet :
+      assert property (issue_capture[unit] |-> !issue_valid[unit]);
+
+      a_captured_executes :
+      assert property (issue_captured[unit] |-> issue_valid[unit]);
+
+      a_captured_no_path :
+      assert property (issue_captured[unit] |->
+                       issue_forward_a[unit*ForwardWidth+:ForwardWidth] == '0 &&
+                       issue_forward_b[unit*ForwardWidth+:ForwardWidth] == '0);
+
+      a_shift_healthy :
+      assert property (issue_valid[unit] && class_field == `PG_CLASS_SHIFT |->
+                       !fmap_op[3*unit+`PG_OPERATOR_SHIFT]);
+
+      a_mac_healthy :
+      assert property (issue_valid[unit] && class_field == `PG_CLASS_MAC |->
+                       !fmap_op[3*unit+`PG_OPERATOR_MAC]);
+
+      a_mux_a_healthy :
+      assert property (issue_valid[unit] && issue_use_a[unit] |-> !fmap_mux[2*unit+`PG_OPERAND_A]);
+
+      a_mux_b_healthy :
+      assert property (issue_valid[unit] && issue_use_b[unit] |-> !fmap_mux[2*unit+`PG_OPERAND_B]);
+
+      for (genvar producer = 0; producer < NUM_UNITS; producer++) begin : g_producer
+        for (genvar path = 0; path < 2; path++) begin : g_path
+          a_path_a_healthy :
+          assert property (issue_valid[unit] && issue_use_a[unit] &&
+                           issue_forward_a[unit*ForwardWidth+path*NUM_UNITS+producer] |->
+                           !fmap_path[((2*unit+`PG_OPERAND_A)*NUM_UNITS+producer)*2+path]);
+
+          a_path_b_healthy :
+          assert property (issue_valid[unit] && issue_use_b[unit] &&
+                           issue_forward_b[unit*ForwardWidth+path*NUM_UNITS+producer] |->
+                           !fmap_path[((2*unit+`PG_OPERAND_B)*NUM_UNITS+producer)*2+path]);
+        end
+      end
 
       a_no_control_to_exec :
       assert property (issue_valid[unit] |-> class_field != `PG_CLASS_CTRL);
@@ -205,6 +269,15 @@ module pg_frontend_checker #(
   c_repair :
   cover property (repair);
 
+  c_split :
+  cover property (router_split);
+
+  c_capture :
+  cover property (|issue_capture);
+
+  c_path_wait :
+  cover property (router_wait);
+
 endmodule
 
 bind pg_frontend pg_frontend_checker #(
@@ -225,6 +298,16 @@ bind pg_frontend pg_frontend_checker #(
     .issue_use_b(issue_use_b),
     .issue_forward_a(issue_forward_a),
     .issue_forward_b(issue_forward_b),
+    .issue_capture(issue_capture),
+    .issue_captured(issue_captured),
+    .fmap_op(fmap_op),
+    .fmap_mux(fmap_mux),
+    .fmap_path(fmap_path),
+    .router_split(u_decode.split),
+    .router_first(u_decode.route_first),
+    .router_wait(u_decode.route_wait),
+    .id_stop(id_stop),
+    .id_exception(id_exception),
     .issue_bundle_valid(issue_bundle_valid),
     .issue_pc(issue_pc),
     .s_ptcm_req_valid(s_ptcm_req_valid),

@@ -102,7 +102,9 @@ module pg_router #(
   end
 
   wire [NU-1:0] target = target_candidates & ~(target_candidates - 1'b1);
-  wire can_reroute = !delay_only && (|target);
+  // a store is never moved past another store of its bundle
+  wire store_pair = (|(faulted_first & slot_store)) && (|(slot_store & ~faulted_first));
+  wire can_reroute = !delay_only && (|target) && !store_pair;
   wire [NU-1:0] moved = can_reroute ? faulted_first : {NU{1'b0}};
 
   // an operation that could stay but for a faulty path waits rather than splits
@@ -158,6 +160,7 @@ module pg_router #(
   reg [NU*NU-1:0] later_select;
   reg [NU-1:0] later_issued;
   reg [NU-1:0] taken;
+  reg [NU-1:0] store_units;
   reg [NU-1:0] free;
   reg allowed;
   reg found;
@@ -170,6 +173,7 @@ module pg_router #(
     later_select = {NU * NU{1'b0}};
     later_issued = {NU{1'b0}};
     taken = {NU{1'b0}};
+    store_units = {NU{1'b0}};
     allowed = 1'b0;
     free = {NU{1'b0}};
     found = 1'b0;
@@ -189,7 +193,9 @@ module pg_router #(
             end
           end
         end
-        free  = static_capable[later_slot*NU+:NU] & port_ok[later_slot*NU+:NU] & ~taken;
+        // stores of one cycle go to units in slot order
+        free = static_capable[later_slot*NU+:NU] & port_ok[later_slot*NU+:NU] & ~taken &
+            ~(slot_store[later_slot] ? store_units : {NU{1'b0}});
         found = 1'b0;
         for (pick = 0; pick < NU; pick = pick + 1) begin
           if (allowed && free[pick] && !found) begin
@@ -197,6 +203,9 @@ module pg_router #(
             taken[pick] = 1'b1;
             later_issued[later_slot] = 1'b1;
             later_select[pick*NU+later_slot] = 1'b1;
+            if (slot_store[later_slot]) begin
+              store_units = store_units | ((2 << pick) - 1);
+            end
           end
         end
       end

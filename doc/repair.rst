@@ -31,7 +31,7 @@ A unit is idle in a bundle when its slot holds a NOP, and unit 0 is also idle wh
 The router is built as described in ``pg_router``, which decode instantiates (its ports are listed in :doc:`microarchitecture`). The points below, where the current RTL chooses among orders the specification leaves open or is more cautious than it, are part of its behaviour:
 
 * In a later issue cycle the delayed operations that are neither stores nor accumulator writes take their units first, in slot order, and the stores and accumulator writes follow, in slot order. A store then meets a delayed load of a higher slot in the same cycle instead of waiting a cycle for it.
-* A store is rerouted only when it is the only store of its bundle, and in a later issue cycle a store takes a unit only above the units of the stores that issue before it in that cycle, or waits. With the two load-store units of every build this never costs a cycle.
+* A store is rerouted only when it is the only store of its bundle, and in a later issue cycle a store takes a unit only above the units of the stores that issue before it in that cycle, or waits.
 * A forwarding wait is also taken when the operation whose path is faulty would be delayed anyway to keep bundle order.
 * An MFSR of CYCLE that is delayed returns the counter of its own issue cycle.
 

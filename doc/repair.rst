@@ -3,7 +3,7 @@ Repair
 
 Repair works at two levels, following the thesis on hierarchical software-based repair of VLIW multicore systems (chapters 4 and 5). Inside a core, the fault-aware router in ID keeps operations away from faulty elements from cycle to cycle, and the program rebinding engine rewrites a program image once so that the router has nothing left to do. Across the cluster, the repair coordinator runs self-test and local repair on all cores, elects a repair master, and lets it repair the cores that could not repair themselves or move their tasks to other cores.
 
-This chapter specifies the target. The current RTL contains the boot coordinator's local phase (without self-test, guard and rebinding) and its release, and each section below states what of it is built.
+This chapter specifies the target. The current RTL contains the repair coordinator with all of its phases, and each section below states what of the other units is built.
 
 Capability rule
 ---------------
@@ -86,7 +86,7 @@ The engine is not in the current RTL.
 Self-test and diagnosis
 -----------------------
 
-Each core has a self-test unit that runs while the core is halted. A pattern generator drives each unit's operators through the normal operand paths, and one MISR per unit compresses the whole output of each operator: the 32-bit result, the 40-bit accumulate result and the saturation flag. The self-test overwrites registers, predicates and accumulators. Self-test runs a fixed list of sessions in index order, and skips those that name a unit at or above NUM_UNITS. The self-test unit, with its pattern generator, MISRs and diagnosis, is not in the current RTL.
+Each core has a self-test unit (``pg_selftest``) that runs while the core is halted. A pattern generator drives each unit's operators through the normal operand paths, and one MISR per unit compresses the whole output of each operator: the 32-bit result, the 40-bit accumulate result and the saturation flag. While it runs, the self-test unit drives the issue packet in test mode (:doc:`microarchitecture`). It writes general registers r0 to r7 and may leave any register, predicate or accumulator changed, so software must not rely on their values after a self-test. Self-test runs a fixed list of sessions in index order, and skips those that name a unit at or above NUM_UNITS.
 
 .. list-table::
    :header-rows: 1
@@ -164,14 +164,16 @@ The operation of each pattern, and the 40-bit MISR input ``in`` it yields, are c
      - ``z[5:3]``: 0 MUL, 1 MAC, 2 MSU, 3 MACZ, 4 ACCRD, 5 ACCWR, 6 and 7 MAC, all on ``T``. Product fn = ``z[2:0]``. ACCRD: round ``z[0]``, saturate ``z[1]``, shift ``z[10:6]``
      - ``T ^ {8'b0, r} ^ {f, 39'b0}`` with ``T`` after the pattern, ``r`` the product (MUL, MAC, MSU, MACZ), the read-out (ACCRD) or 0 (ACCWR), ``f`` set when ACCRD saturated
 
-In mux and forwarding sessions each pattern carries the single value ``x`` (``y`` and ``z`` are drawn and unused). In mux session *k* the value is written to a register and read through the register-file input of operand *k*. In forwarding session (*p*, *q*, *k*) unit *p* produces the value with an ALU MOV, and each consumer reads it over path *q* into operand *k*. The MISR input is ``{8'b0, v}`` with ``v`` the value at the mux output.
+In mux and forwarding sessions each pattern carries the single value ``x`` (``y`` and ``z`` are drawn and unused). In mux session *k* the value enters as a test operand in RR and reaches operand *k* through the register-file input of the mux. In forwarding session (*p*, *q*, *k*) unit *p* produces the value with an ALU MOV, and each consumer, unit *p* included, reads it over path *q* into operand *k* one (result path) or two (write-back path) issue cycles later. A unit *p* without an ALU produces the value with a shift left by zero, and the sessions from a unit with neither operator are skipped. The MISR input is ``{8'b0, v}`` with ``v`` the value at the mux output.
+
+Operator sessions apply one pattern per cycle on every unit that takes part. Each unit writes its ALU, shift, MUL and ACCRD results to the register of its own index, and compares write no predicate. Forwarding sessions take two or three cycles per pattern, and the self-test up to the end of diagnosis takes 11,129 cycles at the default build with six units (SELFTEST_CYCLES, measured by ``make unit-selftest-1``).
 
 Each MISR starts at zero and steps once per pattern as ``m = (m << 1) ^ (m[39] ? 0x40_0028_0001 : 0) ^ in``, keeping 40 bits (polynomial x^40 + x^38 + x^21 + x^19 + 1).
 
 Diagnosis
 ~~~~~~~~~
 
-Every unit that takes part in a session must end with the session's expected signature. The expected signatures are a constant table with one entry per session index, generated from the reference model by a committed script. A fault-map bit is set exactly when its unit's signature differs in its session:
+Every unit that takes part in a session must end with the session's expected signature. The expected signatures are a constant table (``pg_selftest_signatures``) with one entry per session index, generated from the operator functions of the reference model by ``make selftest-signatures``. Every unit of a session gets the same pattern stream, so the table does not depend on the build. A fault-map bit is set exactly when its unit's signature differs in its session:
 
 .. list-table::
    :header-rows: 1
@@ -187,12 +189,12 @@ Every unit that takes part in a session must end with the session's expected sig
 
 A faulty mux also fails the operator sessions of its unit and the path sessions into its operand, and a faulty ALU on unit *p* fails the path sessions from *p*. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator shows only in its own operator session, so it is localized to operator and unit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
 
-Diagnosis writes the fault map, the DEFECT word of the core's repair block and the defect record, and then sets DEFECT.DIAG_DONE. The duration is reported in SELFTEST_CYCLES.
+Diagnosis writes the fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c (*c* below NUM_UNITS) of the core's repair block through the core's repair port, then the defect record, and raises ``diag_done`` when every write was answered OKAY. The writes stop at the first error answer, and ``diag_done`` stays clear. SELFTEST_CYCLES counts the cycles from the start to the end of the last session's comparison, before the writes.
 
 Defect record
 ~~~~~~~~~~~~~
 
-The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields have the formats of the repair block registers of the same names (:doc:`interface`). MARKER is written last, so a record with a valid marker is complete. The current RTL writes no defect record, because neither diagnosis nor the guard is built, but boot keeps every data image below 0xFF00.
+The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields have the formats of the repair block registers of the same names (:doc:`interface`). DEFECT holds the class bits of the diagnosed map and the core's mix with DIAG_DONE set, and the guard flags clear. MARKER is written last, so a record with a valid marker is complete. Boot keeps every data image below 0xFF00.
 
 .. list-table::
    :header-rows: 1
@@ -214,12 +216,17 @@ The defect record sits at byte offset 0xFF00 of the core's data TCM. Its fields 
    * - 0x34 to 0xFC
      - reserved, not written
 
+Guard port check
+~~~~~~~~~~~~~~~~
+
+On ``guard_start`` the self-test unit writes the MARKER word of the defect record, reads it back, reads the first 16 bytes of bundle 0 of the core's program TCM, and then writes ``0x4B45_5931`` and ``0x4B45_5932`` to the core's KEY register. The check passes when every access is answered OKAY and the read-back MARKER equals the written one. The content of bundle 0 is not compared, because the program is loaded after the guard. The sequence stops at the first failure, so no KEY word is written after a failed check, and ``guard_port_pass`` stays clear.
+
 Repair coordinator
 ------------------
 
 The coordinator sequences boot and repair, keeps each core's state (thesis, table 5.1) and defect-table row, elects the repair master and counts the spare cores. The state codes are listed with the core's STATE register in :doc:`interface`. A task table gives each task its program and data images in external memory, entry bundle and required operator classes.
 
-Boot begins with every core halted and its DEFECT flags clear. It runs in four phases. The current RTL runs the local phase in part, a barrier that waits for every core, and the release, as the sections below state.
+Boot begins with every core halted and its DEFECT flags clear. It runs in four phases. The coordinator (``pg_coord``) runs one local-phase sequencer per core (``pg_coord_local``), all in parallel, and one sequencer for the election and the global phase (``pg_coord_global``).
 
 Local phase
 ~~~~~~~~~~~
@@ -236,7 +243,7 @@ Every core, with or without a task, runs these steps in parallel:
 
 The guard runs before the class check, so a core that lacks a class for its own task can still be the repair master.
 
-The current RTL runs steps 3, 4, 5 and 7. Step 4 takes the healthy classes from the operator mix alone, because there is no fault map, and a task whose entry breaks the limits of the task table is marked unassigned before step 4. Steps 1, 2 and 6 are not built.
+The coordinator starts the known-answer check and the guard's port check together once DIAG_DONE is set, and the core stays in state self-test done until both have answered. A core whose DIAG_DONE is clear after self-test is guard declined without either check. During rebinding the state stays loading. A task whose entry breaks the limits of the task table is marked unassigned before the local phase starts, so its core runs the local phase without a task.
 
 Barrier
 ~~~~~~~
@@ -245,7 +252,7 @@ The barrier ends when every core has reported, or BARRIER_LIMIT cycles after boo
 
 A task needs global work when its core is guard declined (foreign repair) or self-repair failed (task rebinding). When no task needs global work, boot goes straight to release.
 
-In the current RTL the barrier waits until every core has reported, without BARRIER_LIMIT, and boot then goes straight to release.
+BARRIER_LIMIT is compared with the cycle count that BOOT_CYCLES shows, so the table fetch counts towards it. A self-test, transfer or engine run that is still going when its core is stopped is not aborted. Its core no longer counts as reporting, and the firewall refuses its later privileged writes. Writes to data TCM words below 0xFF00 need no privilege, so a stopped transfer can still change them.
 
 Election
 ~~~~~~~~
@@ -254,7 +261,7 @@ The candidates are the cores with DEFECT.GUARD_PASS set that reported before the
 
 If there is no candidate, every task that needs global work is marked unassigned and boot ends with an error. A one-core cluster whose guard declined ends this way, with a report rather than a hang.
 
-The election is not in the current RTL.
+A master that lost the role is never elected again during the same boot. The election takes one cycle, and COORD.PHASE shows 2 during it.
 
 Global phase
 ~~~~~~~~~~~~
@@ -266,16 +273,16 @@ The master's transfer controller and engine do the work, and other cores stay ha
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 
-The global phase is not in the current RTL. A task whose core is self-repair failed is marked unassigned at release, and TASK_STATE never shows the rebound step.
+Each step loads the program image, then the data image, then rebinds the program when REPAIR_CFG.REBIND is set and the new core's fault map is not empty. A swap first moves the failed core's task to the partner and then the partner's task to the failed core, and writes both remap entries after the second rebinding, this task's entry first. A spare takes the task over and the failed core loses it. The new host leaves the global phase in state self-repair done. A new master repeats an interrupted step with the hosts that its predecessor chose. If no master is left while a swap is unfinished, the partner's task is marked unassigned as well, because its image may be partly overwritten. The watchdog counts only while the master's transfer controller or engine is expected to work, and restarts at every progress pulse (``repair_progress`` or ``engine_progress`` of the master).
 
 Release
 ~~~~~~~
 
 Each core with an assigned task has its ENTRY register loaded from its task's entry word, and all of them start at once, in state running. Cores without a task go to state idle, and failed cores stay halted. All repair privileges are withdrawn. BOOT_CYCLES holds the cycles from the start of boot, STATUS.DONE and IRQ_STATUS bit 0 are set, and if a task is unassigned so are STATUS.ERROR and IRQ_STATUS bit 1. Full boot repair of four cores with one fault each must finish within 200,000 cycles of reset release.
 
-The release is built as described, except that the current RTL starts each core at its task's entry bundle without writing it into the core's ENTRY register.
+A core in state guard declined without a task goes to state idle. COORD.SPARES counts every core with DIAG_DONE and no task after release, a failed core whose task was moved included.
 
 Repair outside boot
 ~~~~~~~~~~~~~~~~~~~
 
-The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS. Neither is possible in the current RTL, which has no repair registers.
+The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS. BUSY is set while a run lasts. At its end one of SELFTEST_DONE, REBIND_DONE and REBIND_ERROR is set, and all three are cleared when the next run starts. A self-test started this way also sets or clears DEFECT.DIAG_DONE. A core that was set self-repair failed at the barrier for a clear DIAG_DONE ignores CORE_k CTRL.START until such a self-test sets DIAG_DONE again.

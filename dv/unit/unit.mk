@@ -2,7 +2,7 @@
 
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
-UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 capture-1 selftest-1 xbar-1 xbar-2 xbar8-1
+UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 xbar-1 xbar-2 xbar8-1
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
@@ -13,6 +13,16 @@ UNIT_LIST_capture := dv/unit/exec/exec_capture.f
 UNIT_TOP_capture := exec_capture_tb
 UNIT_LIST_selftest := dv/unit/selftest/selftest_unit.f
 UNIT_TOP_selftest := selftest_unit_tb
+UNIT_LIST_selftest2 := $(UNIT_LIST_selftest)
+UNIT_TOP_selftest2 := selftest_unit_tb
+UNIT_ARGS_selftest2 := -G NumUnits=2
+UNIT_LIST_selftest8 := $(UNIT_LIST_selftest)
+UNIT_TOP_selftest8 := selftest_unit_tb
+UNIT_ARGS_selftest8 := -G NumUnits=8
+# a mix whose unit 3 has a shifter and a multiplier but no ALU (units 0 to 3: 7, 5, 3, 6)
+UNIT_LIST_selftestmix := $(UNIT_LIST_selftest)
+UNIT_TOP_selftestmix := selftest_unit_tb
+UNIT_ARGS_selftestmix := -G NumUnits=4 -G Mix=24\'hCEF
 UNIT_LIST_xbar := dv/unit/xbar/xbar_unit.f
 UNIT_TOP_xbar := pg_xbar_tb
 UNIT_LIST_xbar8 := $(UNIT_LIST_xbar)

@@ -101,7 +101,8 @@ module pg_selftest #(
     for (u = 0; u < NU; u = u + 1) begin : g_mix
       localparam [`PG_OPS_W-1:0] OPS = UNIT_OPS[u*`PG_OPS_W+:`PG_OPS_W];
 
-      assign has_operator[u] = OPS[operator];
+      assign has_operator[u] = (operator == `PG_OPERATOR_MAC) ? OPS[`PG_OPS_MAC] :
+          (operator == `PG_OPERATOR_SHIFT) ? OPS[`PG_OPS_SHIFT] : OPS[`PG_OPS_ALU];
       assign has_alu[u] = OPS[`PG_OPS_ALU];
       assign can_produce[u] = OPS[`PG_OPS_ALU] || OPS[`PG_OPS_SHIFT];
       assign producer_select[u] = producer == u;

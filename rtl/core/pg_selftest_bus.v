@@ -113,6 +113,8 @@ module pg_selftest_bus #(
   reg write;
   reg check;
   wire [STEP_W-1:0] record_step = step_reg - REGISTER_STEPS;
+  wire [2:0] register_path = step_reg[2:0] - 3'd2;
+  wire [2:0] record_path = record_step[2:0] - 3'd3;
 
   always @* begin
     address = 32'd0;
@@ -151,7 +153,7 @@ module pg_selftest_bus #(
       end else if (step_reg == 5'd1) begin
         data = {{(32 - 2 * NU) {1'b0}}, fmap_mux};
       end else begin
-        data = path_word[(step_reg-5'd2)*32+:32];
+        data = path_word[register_path*32+:32];
       end
     end else begin
       address = RECORD_BASE + 32'd4 + {25'd0, record_step, 2'b00};
@@ -164,7 +166,7 @@ module pg_selftest_bus #(
           address = MARKER_ADDRESS;
           data = MARKER;
         end
-        default: data = path_word[(record_step-5'd3)*32+:32];
+        default: data = path_word[record_path*32+:32];
       endcase
     end
   end

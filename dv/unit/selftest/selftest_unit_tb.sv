@@ -3,17 +3,49 @@
 // Self-test and diagnosis of one core, with stuck values forced on the fault-plant nets.
 // The expected fault-map bits follow the diagnosis table and the effects of each fault
 // in the fault model, and the signatures come from the generated table.
-module selftest_unit_tb;
+module selftest_unit_tb #(
+    parameter int NumUnits = 6,
+    // zero selects the default mix: an ALU everywhere, shifters on units 0, 2 and the last,
+    // multiply-accumulate on all but the last
+    parameter logic [23:0] Mix = '0
+);
 
-  localparam int NumUnits = 6;
   localparam int CoreId = 1;
-  // default mix: shifters on units 0, 2 and 5, multiply-accumulate on units 0 to 4
-  localparam logic [NumUnits*3-1:0] UnitOps = 18'b011_101_101_111_101_111;
   localparam int CycleLimit = 40000;
   localparam logic [31:0] RepairBlock = 32'h3000_1000 + 32'h100 * CoreId;
   localparam logic [31:0] RecordBase = 32'h1000_0000 + 32'h10_0000 * CoreId + 32'hFF00;
   localparam logic [31:0] BundleZero = 32'h2000_0000 + 32'h10_0000 * CoreId;
   localparam logic [31:0] Marker = 32'h5044_5200 + CoreId;
+
+  function automatic logic [NumUnits*3-1:0] unit_mix();
+    logic [NumUnits*3-1:0] ops;
+    if (Mix != 0) return Mix[NumUnits*3-1:0];
+    for (int u = 0; u < NumUnits; u++) begin
+      ops[3*u]   = 1'b1;
+      ops[3*u+1] = (u == 0) || (u == 2) || (u == NumUnits - 1);
+      ops[3*u+2] = u != NumUnits - 1;
+    end
+    return ops;
+  endfunction
+
+  localparam logic [NumUnits*3-1:0] UnitOps = unit_mix();
+
+  // units that carry each fault
+  function automatic int first_with(int operator);
+    for (int u = 0; u < NumUnits; u++) if (UnitOps[3*u+operator]) return u;
+    return -1;
+  endfunction
+
+  function automatic int last_with(int operator);
+    for (int u = NumUnits - 1; u >= 0; u--) if (UnitOps[3*u+operator]) return u;
+    return -1;
+  endfunction
+
+  localparam int AluUnit = first_with(0);
+  localparam int ShiftUnit = last_with(1);
+  localparam int ProductUnit = first_with(2);
+  localparam int AccumulateUnit = last_with(2);
+  localparam int LastUnit = NumUnits - 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -216,7 +248,13 @@ module selftest_unit_tb;
     for (int c = 0; c < 3; c++) if (UnitOps[3*unit+c]) expect_op[3*unit+c] = 1'b1;
   endfunction
 
+  // a unit without an ALU or a shifter produces nothing in the forwarding sessions
+  function automatic bit can_produce(int unit);
+    return UnitOps[3*unit] || UnitOps[3*unit+1];
+  endfunction
+
   function automatic void expect_paths_from(int producer);
+    if (!can_produce(producer)) return;
     for (int c = 0; c < NumUnits; c++)
     for (int k = 0; k < 2; k++)
     for (int q = 0; q < 2; q++) expect_path[c][16*k+2*producer+q] = 1'b1;
@@ -224,7 +262,7 @@ module selftest_unit_tb;
 
   function automatic void expect_paths_into(int consumer, int operand);
     for (int p = 0; p < NumUnits; p++)
-    for (int q = 0; q < 2; q++) expect_path[consumer][16*operand+2*p+q] = 1'b1;
+    if (can_produce(p)) for (int q = 0; q < 2; q++) expect_path[consumer][16*operand+2*p+q] = 1'b1;
   endfunction
 
   // DEFECT class bits from the expected map and the mix
@@ -314,31 +352,33 @@ module selftest_unit_tb;
     expect_clear();
     run_selftest("fault-free");
 
-    // operator outputs
+    // operator outputs; an ALU fault also fails the forwarding sessions from its unit, and so
+    // does a shifter fault on a unit without an ALU
     expect_clear();
-    force dut.u_exec.g_unit[2].u_unit.alu_result[5] = 1'b0;
-    expect_op[3*2+0] = 1'b1;
-    expect_paths_from(2);
-    run_selftest("alu unit 2 bit 5 stuck at 0");
-    release dut.u_exec.g_unit[2].u_unit.alu_result[5];
+    force dut.u_exec.g_unit[AluUnit].u_unit.alu_result[5] = 1'b0;
+    expect_op[3*AluUnit+0] = 1'b1;
+    expect_paths_from(AluUnit);
+    run_selftest($sformatf("alu unit %0d bit 5 stuck at 0", AluUnit));
+    release dut.u_exec.g_unit[AluUnit].u_unit.alu_result[5];
 
     expect_clear();
-    force dut.u_exec.g_unit[5].u_unit.shift_result[0] = 1'b1;
-    expect_op[3*5+1] = 1'b1;
-    run_selftest("shifter unit 5 bit 0 stuck at 1");
-    release dut.u_exec.g_unit[5].u_unit.shift_result[0];
+    force dut.u_exec.g_unit[ShiftUnit].u_unit.shift_result[0] = 1'b1;
+    expect_op[3*ShiftUnit+1] = 1'b1;
+    if (!UnitOps[3*ShiftUnit]) expect_paths_from(ShiftUnit);
+    run_selftest($sformatf("shifter unit %0d bit 0 stuck at 1", ShiftUnit));
+    release dut.u_exec.g_unit[ShiftUnit].u_unit.shift_result[0];
 
     expect_clear();
-    force dut.u_exec.g_unit[0].u_unit.mac_product[7] = 1'b1;
-    expect_op[3*0+2] = 1'b1;
-    run_selftest("mac product unit 0 bit 7 stuck at 1");
-    release dut.u_exec.g_unit[0].u_unit.mac_product[7];
+    force dut.u_exec.g_unit[ProductUnit].u_unit.mac_product[7] = 1'b1;
+    expect_op[3*ProductUnit+2] = 1'b1;
+    run_selftest($sformatf("mac product unit %0d bit 7 stuck at 1", ProductUnit));
+    release dut.u_exec.g_unit[ProductUnit].u_unit.mac_product[7];
 
     expect_clear();
-    force dut.u_exec.g_unit[4].u_unit.mac_accumulate[39] = 1'b0;
-    expect_op[3*4+2] = 1'b1;
-    run_selftest("mac accumulate unit 4 bit 39 stuck at 0");
-    release dut.u_exec.g_unit[4].u_unit.mac_accumulate[39];
+    force dut.u_exec.g_unit[AccumulateUnit].u_unit.mac_accumulate[39] = 1'b0;
+    expect_op[3*AccumulateUnit+2] = 1'b1;
+    run_selftest($sformatf("mac accumulate unit %0d bit 39 stuck at 0", AccumulateUnit));
+    release dut.u_exec.g_unit[AccumulateUnit].u_unit.mac_accumulate[39];
 
     // read-port mux: its operators and every path into it fail too
     expect_clear();
@@ -351,16 +391,16 @@ module selftest_unit_tb;
 
     // forwarding paths
     expect_clear();
-    force dut.u_exec.g_unit[3].g_operand[0].g_producer[1].result_path[0] = 1'b1;
-    expect_path[3][2*1+0] = 1'b1;
-    run_selftest("result path 1 to unit 3 operand A bit 0 stuck at 1");
-    release dut.u_exec.g_unit[3].g_operand[0].g_producer[1].result_path[0];
+    force dut.u_exec.g_unit[LastUnit].g_operand[0].g_producer[0].result_path[0] = 1'b1;
+    if (can_produce(0)) expect_path[LastUnit][2*0+0] = 1'b1;
+    run_selftest($sformatf("result path 0 to unit %0d operand A bit 0 stuck at 1", LastUnit));
+    release dut.u_exec.g_unit[LastUnit].g_operand[0].g_producer[0].result_path[0];
 
     expect_clear();
-    force dut.u_exec.g_unit[0].g_operand[1].g_producer[5].writeback_path[31] = 1'b0;
-    expect_path[0][16+2*5+1] = 1'b1;
-    run_selftest("write-back path 5 to unit 0 operand B bit 31 stuck at 0");
-    release dut.u_exec.g_unit[0].g_operand[1].g_producer[5].writeback_path[31];
+    force dut.u_exec.g_unit[0].g_operand[1].g_producer[LastUnit].writeback_path[31] = 1'b0;
+    if (can_produce(LastUnit)) expect_path[0][16+2*LastUnit+1] = 1'b1;
+    run_selftest($sformatf("write-back path %0d to unit 0 operand B bit 31 stuck at 0", LastUnit));
+    release dut.u_exec.g_unit[0].g_operand[1].g_producer[LastUnit].writeback_path[31];
 
     // stalled pattern application keeps diagnosis from completing
     expect_clear();

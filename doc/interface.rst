@@ -85,9 +85,9 @@ Every initiator (a core's load-store unit, a core's repair port, the host window
 
 Data TCM words are 32 bits. A write through the crossbar into a data TCM must have whole-word strobes: each group of four strobe bits is all ones or all zeros. A write with a partial word strobe writes nothing and answers SLVERR. A read that meets an uncorrectable word answers SLVERR with the raw data (:doc:`memory`).
 
-A program TCM bundle is written when its last 16-byte half arrives (the half that holds slot ``NUM_UNITS-1``). The halves must be written in ascending order with all strobes set, the low half first, and the high half is accepted only when the previous write to this program TCM was the low half of the same bundle from the same initiator. A write that breaks these rules answers SLVERR and writes nothing. At four units or fewer the low half holds every slot, so a low-half write writes the bundle and a high-half write is accepted and ignored. A program TCM write clears the bundle's fallback mark. Program TCM reads return the stored slots and zero above the last slot. A mark word is written with all four strobes set, and any other strobe pattern answers SLVERR.
+A program TCM bundle is written when its last 16-byte half arrives (the half that holds slot ``NUM_UNITS-1``). The halves must be written in ascending order with all strobes set, the low half first, and the high half is accepted only when the previous write to this program TCM was the low half of the same bundle from the same initiator. A write that breaks these rules answers SLVERR and writes nothing. At four units or fewer the low half holds every slot, so a low-half write writes the bundle and a high-half write is accepted and ignored. A program TCM write clears the bundle's fallback mark. Program TCM reads return the stored slots and zero above the last slot.
 
-The current RTL has no rebinding engine to set the fallback marks. Their windows are not decoded and answer DECERR, and ``rst_n`` clears the marks.
+The fallback marks are held in flops beside the program TCM and take no RAM cycle, so a mark access never delays the fetch. A mark read returns four marks per 16-byte beat, each in bit 0 of its word with the other bits zero. In a mark write each group of four strobe bits must be all ones or all zeros: a word with all four strobes set takes bit 0 of its data as the new mark, and a word with none is left alone. A write with a partial word strobe writes nothing and answers SLVERR. Mark writes do not count as program TCM writes for the pairing of bundle halves. When a bundle write and a mark write meet on one bundle, the later request decides.
 
 Host interface
 --------------

@@ -23,6 +23,8 @@ module pg_xbar_decode #(
   localparam [`PG_BUS_AW-1:0] PTCM_BASE = `PG_ADDR_PTCM_BASE;
   localparam [`PG_BUS_AW-1:0] PTCM_BYTES = `PG_PTCM_DEPTH * 32;
   localparam [`PG_BUS_AW-1:0] DTCM_BYTES = `PG_DTCM_BYTES;
+  localparam [`PG_BUS_AW-1:0] MARK_OFFSET = `PG_MARK_OFFSET;
+  localparam [`PG_BUS_AW-1:0] MARK_BYTES = `PG_PTCM_DEPTH * 4;
   localparam [`PG_BUS_AW-1:0] CSR_LAST = `PG_ADDR_CSR_BASE + `PG_CSR_BYTES - 1;
   localparam [`PG_BUS_AW-1:0] OWN_LAST = `PG_ADDR_OWN_BASE + `PG_DTCM_BYTES - 1;
   localparam WIDE_W = 8;
@@ -50,7 +52,8 @@ module pg_xbar_decode #(
 
   wire core_exists = (window_index < CORE_COUNT);
   wire dtcm_offset_ok = (offset < DTCM_BYTES);
-  wire ptcm_offset_ok = (offset < PTCM_BYTES);
+  wire mark_offset_ok = (offset >= MARK_OFFSET) && (offset < MARK_OFFSET + MARK_BYTES);
+  wire ptcm_offset_ok = (offset < PTCM_BYTES) || mark_offset_ok;
 
   // task remap
   wire [CORE_IDX_W-1:0] task_index = window_index[CORE_IDX_W-1:0];

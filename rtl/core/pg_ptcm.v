@@ -45,12 +45,19 @@ module pg_ptcm #(
   localparam DATA_W = TWO_HALVES ? HALF_W : BUNDLE_W;
   localparam OFFSET_W = `PG_PC_W + 5;
   localparam RSP_DEPTH = 3;
+  localparam MARK_BEAT_W = `PG_PC_W - 2;
+  localparam [`PG_BUS_AW-1:0] MARK_OFFSET = `PG_MARK_OFFSET;
+  localparam MARK_SPAN_W = `PG_PC_W + 2;
   localparam COUNT_W = 2;
 
   // request stage
   reg request_valid_reg;
   reg request_write_reg;
   reg request_range_reg;
+  reg request_mark_reg;
+  reg [3:0] request_mark_bits_reg;
+  reg [3:0] request_mark_words_reg;
+  reg request_mark_strobes_reg;
   reg [`PG_PC_W-1:0] request_bundle_reg;
   reg request_half_reg;
   reg [`PG_BUS_LEN_W-1:0] request_beats_reg;
@@ -67,6 +74,8 @@ module pg_ptcm #(
   reg reply_valid_reg;
   reg reply_read_reg;
   reg reply_half_reg;
+  reg reply_mark_reg;
+  reg [3:0] reply_mark_bits_reg;
   reg [1:0] reply_error_reg;
   reg reply_last_reg;
 
@@ -76,6 +85,7 @@ module pg_ptcm #(
   reg [RSP_DEPTH-1:0] queue_last_reg;
   reg [COUNT_W-1:0] queue_count_reg;
 
+  // marks are storage beside the program RAM and keep their contents across rst_n like it
   reg [DEPTH-1:0] mark_reg;
   reg fetch_mark_reg;
 
@@ -91,7 +101,8 @@ module pg_ptcm #(
   wire assembly_match = assembly_valid_reg && (assembly_bundle_reg == request_bundle_reg);
   wire [1:0] write_error;
 
-  assign write_error = !request_range_reg ? `PG_RSP_DECERR :
+  assign write_error = request_mark_reg ? (request_mark_strobes_reg ? `PG_RSP_OKAY : `PG_RSP_SLVERR) :
+                       !request_range_reg ? `PG_RSP_DECERR :
                        !request_strobes_reg ? `PG_RSP_SLVERR :
                        (TWO_HALVES && request_half_reg && !assembly_match) ? `PG_RSP_SLVERR :
                        `PG_RSP_OKAY;
@@ -102,9 +113,11 @@ module pg_ptcm #(
   wire write_step = request_valid_reg && request_write_reg && (!request_last_reg || room);
   wire read_done = read_step && (request_beats_reg == {`PG_BUS_LEN_W{1'b0}});
   wire request_done = read_done || write_step;
-  wire write_commit = write_step && (write_error == `PG_RSP_OKAY) &&
+  wire write_commit = write_step && !request_mark_reg && (write_error == `PG_RSP_OKAY) &&
                       request_is_final_half && !request_is_ignored_half;
-  wire read_access = read_step && request_range_reg;
+  wire mark_commit = write_step && request_mark_reg && (write_error == `PG_RSP_OKAY);
+  wire read_access = read_step && request_range_reg && !request_mark_reg;
+  wire [MARK_BEAT_W-1:0] request_mark_beat = {request_bundle_reg[MARK_BEAT_W-2:0], request_half_reg};
 
   assign s_ptcm_req_ready = rst_n && (!request_valid_reg || request_done);
   wire accept = s_ptcm_req_valid && s_ptcm_req_ready;
@@ -122,12 +135,37 @@ module pg_ptcm #(
     end
   end
 
+  // a mark beat index sits in the low bits of the bundle and half counter
+  wire accept_mark = (s_ptcm_req_addr[`PG_WINDOW_SHIFT-1:MARK_SPAN_W] ==
+                      MARK_OFFSET[`PG_WINDOW_SHIFT-1:MARK_SPAN_W]);
+  wire [3:0] strobe_words;
+  wire [3:0] strobe_clear_words;
+
+  genvar word;
+  generate
+    for (word = 0; word < 4; word = word + 1) begin : g_strobe_word
+      assign strobe_words[word] = &s_ptcm_req_wstrb[4*word+:4];
+      assign strobe_clear_words[word] = ~|s_ptcm_req_wstrb[4*word+:4];
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (accept) begin
-      request_write_reg   <= s_ptcm_req_write;
-      request_range_reg   <= (s_ptcm_req_addr[`PG_WINDOW_SHIFT-1:OFFSET_W] == 0);
-      request_bundle_reg  <= s_ptcm_req_addr[OFFSET_W-1:5];
-      request_half_reg    <= s_ptcm_req_addr[4];
+      request_write_reg <= s_ptcm_req_write;
+      request_range_reg <= (s_ptcm_req_addr[`PG_WINDOW_SHIFT-1:OFFSET_W] == 0);
+      request_mark_reg <= accept_mark;
+      request_mark_words_reg <= strobe_words;
+      request_mark_strobes_reg <= &(strobe_words | strobe_clear_words);
+      request_mark_bits_reg <= {
+        s_ptcm_req_wdata[96], s_ptcm_req_wdata[64], s_ptcm_req_wdata[32], s_ptcm_req_wdata[0]
+      };
+      if (accept_mark) begin
+        {request_bundle_reg, request_half_reg} <= {
+          {(`PG_PC_W + 1 - MARK_BEAT_W) {1'b0}}, s_ptcm_req_addr[MARK_SPAN_W-1:4]
+        };
+      end else begin
+        {request_bundle_reg, request_half_reg} <= s_ptcm_req_addr[OFFSET_W-1:4];
+      end
       request_beats_reg   <= s_ptcm_req_len;
       request_last_reg    <= s_ptcm_req_last;
       request_strobes_reg <= &s_ptcm_req_wstrb;
@@ -142,13 +180,13 @@ module pg_ptcm #(
   always @(posedge clk) begin
     if (!rst_n) begin
       assembly_valid_reg <= 1'b0;
-    end else if (write_step && TWO_HALVES) begin
+    end else if (write_step && TWO_HALVES && !request_mark_reg) begin
       assembly_valid_reg <= !request_half_reg && (write_error == `PG_RSP_OKAY);
     end
   end
 
   always @(posedge clk) begin
-    if (write_step && !request_half_reg) begin
+    if (write_step && !request_mark_reg && !request_half_reg) begin
       assembly_bundle_reg <= request_bundle_reg;
     end
   end
@@ -176,13 +214,16 @@ module pg_ptcm #(
 
   always @(posedge clk) begin
     if (read_step) begin
-      reply_read_reg  <= request_range_reg;
-      reply_half_reg  <= request_half_reg;
-      reply_error_reg <= request_range_reg ? `PG_RSP_OKAY : `PG_RSP_DECERR;
-      reply_last_reg  <= (request_beats_reg == {`PG_BUS_LEN_W{1'b0}});
+      reply_read_reg <= request_range_reg && !request_mark_reg;
+      reply_half_reg <= request_half_reg;
+      reply_mark_reg <= request_mark_reg;
+      reply_mark_bits_reg <= mark_reg[{request_mark_beat, 2'd0}+:4];
+      reply_error_reg <= (request_range_reg || request_mark_reg) ? `PG_RSP_OKAY : `PG_RSP_DECERR;
+      reply_last_reg <= (request_beats_reg == {`PG_BUS_LEN_W{1'b0}});
     end else if (write_step) begin
       reply_read_reg  <= 1'b0;
       reply_half_reg  <= 1'b0;
+      reply_mark_reg  <= 1'b0;
       reply_error_reg <= (burst_error_reg != `PG_RSP_OKAY) ? burst_error_reg : write_error;
       reply_last_reg  <= 1'b1;
     end
@@ -201,7 +242,12 @@ module pg_ptcm #(
     end
   end
 
-  wire [HALF_W-1:0] reply_data = !reply_read_reg ? {HALF_W{1'b0}} :
+  wire [HALF_W-1:0] mark_data = {
+    31'd0, reply_mark_bits_reg[3], 31'd0, reply_mark_bits_reg[2],
+    31'd0, reply_mark_bits_reg[1], 31'd0, reply_mark_bits_reg[0]
+  };
+  wire [HALF_W-1:0] reply_data = reply_mark_reg ? mark_data :
+                                 !reply_read_reg ? {HALF_W{1'b0}} :
                                  reply_half_reg ? high_half_data : low_half_data;
 
   // response queue, shifting towards entry 0
@@ -274,15 +320,18 @@ module pg_ptcm #(
   assign fetch_bundle = ram_read_data;
 
   // fallback marks
+  integer mark_word;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      mark_reg <= {DEPTH{1'b0}};
-    end else begin
-      if (mark_set) begin
-        mark_reg[mark_index] <= 1'b1;
-      end
-      if (write_commit) begin
-        mark_reg[request_bundle_reg] <= 1'b0;
+    if (mark_set) begin
+      mark_reg[mark_index] <= 1'b1;
+    end
+    if (write_commit) begin
+      mark_reg[request_bundle_reg] <= 1'b0;
+    end
+    for (mark_word = 0; mark_word < 4; mark_word = mark_word + 1) begin
+      if (mark_commit && request_mark_words_reg[mark_word]) begin
+        mark_reg[{request_mark_beat, mark_word[1:0]}] <= request_mark_bits_reg[mark_word];
       end
     end
   end

@@ -85,7 +85,6 @@ The timing figures are from synthesis with ideal clocks and no wires. Place and 
 | fallback marks | the mark bits are held and cleared by program TCM writes, but nothing sets them yet |
 | barrier time-out | a core that never halts or a transfer that never ends keeps boot waiting |
 | ENTRY register at release | the coordinator starts each core at its task's entry bundle but does not write that bundle into the core's ENTRY register |
-| fallback marks across reset | the marks are cleared by `rst_n`, while the specification keeps them, and their address windows answer DECERR |
 | halt request | CTRL.HALT waits for a boundary outside delay slots, and the address of the bundle waiting in decode is not kept for a later resume |
 | CORE CTRL START and HALT, host writes to a running core's program TCM, interrupts | not exercised by any test yet |
 | crossbar | an initiator that stops in the middle of a write burst keeps its target locked, and no assertion checks forward progress (only the testbench watchdogs do) |

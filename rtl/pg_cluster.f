@@ -11,6 +11,10 @@ rtl/cluster/pg_xbar.v
 rtl/cluster/pg_axi_mgr.v
 rtl/cluster/pg_tap.v
 rtl/cluster/pg_xfer.v
+rtl/cluster/pg_engine_kat.v
+rtl/cluster/pg_engine_prep.v
+rtl/cluster/pg_engine_search.v
+rtl/cluster/pg_engine.v
 rtl/cluster/pg_regs.v
 rtl/cluster/pg_host.v
 rtl/cluster/pg_coord.v

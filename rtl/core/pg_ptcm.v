@@ -117,7 +117,9 @@ module pg_ptcm #(
                       request_is_final_half && !request_is_ignored_half;
   wire mark_commit = write_step && request_mark_reg && (write_error == `PG_RSP_OKAY);
   wire read_access = read_step && request_range_reg && !request_mark_reg;
-  wire [MARK_BEAT_W-1:0] request_mark_beat = {request_bundle_reg[MARK_BEAT_W-2:0], request_half_reg};
+  wire [MARK_BEAT_W-1:0] request_mark_beat = {
+    request_bundle_reg[MARK_BEAT_W-2:0], request_half_reg
+  };
 
   assign s_ptcm_req_ready = rst_n && (!request_valid_reg || request_done);
   wire accept = s_ptcm_req_valid && s_ptcm_req_ready;
@@ -243,8 +245,14 @@ module pg_ptcm #(
   end
 
   wire [HALF_W-1:0] mark_data = {
-    31'd0, reply_mark_bits_reg[3], 31'd0, reply_mark_bits_reg[2],
-    31'd0, reply_mark_bits_reg[1], 31'd0, reply_mark_bits_reg[0]
+    31'd0,
+    reply_mark_bits_reg[3],
+    31'd0,
+    reply_mark_bits_reg[2],
+    31'd0,
+    reply_mark_bits_reg[1],
+    31'd0,
+    reply_mark_bits_reg[0]
   };
   wire [HALF_W-1:0] reply_data = reply_mark_reg ? mark_data :
                                  !reply_read_reg ? {HALF_W{1'b0}} :

@@ -426,12 +426,12 @@ Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP
      - ENGINE_MARKED
      - RO
      - 0
-     - bundles marked by the engine's last run
+     - bundles marked by the engine's last run, counted as their marks are decided
    * - 0x58
      - ENGINE_CYCLES
      - RO
      - 0
-     - cycles of the engine's last run
+     - cycles of the engine's last run, from its start to its end, the fault-map read included
    * - 0x5C
      - SELFTEST_CYCLES
      - RO

@@ -70,13 +70,26 @@ For each bundle, the engine applies the rebinding algorithm of the paper (sectio
 
 The graph has a node for every unit whose slot holds an operation other than a control operation, or a NOP. Slot 0 under a control operation is never a node, so the engine never frees it. There is an edge from *u* to *v* (*u* and *v* different) when the operation on *u* is not a NOP, meets conditions 1 to 4 of the capability rule on *v*, and is not a store while *v* holds a store. The engine never exchanges two stores. The sinks are *s* itself and the NOP nodes. The search expands the nodes of each level in ascending unit order and the edges of a node in ascending target order, reaches each node other than *s* at most once, and stops at the first sink it reaches. A path that ends at a NOP node moves the NOP to *s*. A path that returns to *s* rotates the operations on it.
 
-The forwarding check uses the previous bundles as already rewritten (two, and three for loads). The engine assumes they executed in address order immediately before the bundle, with the interlock waits of :doc:`pipeline` that a fault-free core would insert between them, and derives from that the issue distance, the candidates and the path of each operand. Condition 4 refers to a load on *v* in the previous bundle as rewritten. This is exact for straight-line code, and the program convention makes it harmless at the start of basic blocks. The hardware stays correct whatever the engine decides, because the router checks every bundle again.
+The forwarding check uses the previous bundles as already rewritten (two, and three for loads). The engine assumes they executed in address order immediately before the bundle, with the interlock waits of :doc:`pipeline` that a fault-free core would insert between them, and derives from that the issue distance, the candidates and the path of each operand. The wait before the bundle itself is found from its operands, its control operation and the multi-cycle rule as the bundle was read, against the previous bundles as rewritten, and it does not change when the search moves operations. Condition 4 refers to a load on *v* in the previous bundle as rewritten, and applies only when the bundle issues in the cycle right after it. The hardware stays correct whatever the engine decides, because the router checks every bundle again.
 
-Every output bundle is a permutation of its input, with every operation present once on a unit that can execute it. The engine is skipped during boot when the target core's fault map is empty. A 1024-bundle image must take under 16,000 cycles at the default build. The search runs over the units (at most eight nodes), one frontier step per cycle, and the reads and writes of the image overlap with the search. The cycles of the last run are reported in ENGINE_CYCLES and the marked bundles in ENGINE_MARKED.
+Basic-block entries
+~~~~~~~~~~~~~~~~~~~
 
-Before the guard, the engine runs a known-answer check: it rebinds a built-in bundle under a built-in fault map and compares the result with a built-in answer. The result is reported in DEFECT.KAT_PASS.
+The engine does not find basic blocks, so at a branch target or a loop body the bundles before it in address order may not be the ones executed before it. The program convention covers the operands: the first two bundles of a block read no register that the three bundles executed before the block write, so they need no forwarding path from outside the block, whatever came before. The multi-cycle rule at the first bundle of a block is not covered by the convention. For a loop body, which the engine recognises as the bundle three after a LOOP or LOOPR, it takes the conservative case: both load-store units count as having issued a load in the previous cycle, so no operation that writes a general register other than by a load is moved onto them. Two cases are left to the router, which may then add a wait counted in FALLBACK_UNMARKED: the first bundle at a branch target, where the engine applies condition 4 against the bundle before it in address order, and a load in the last bundle before a block that the third bundle of the block reads on the write-back path.
 
-The engine is not in the current RTL.
+Every output bundle is a permutation of its input, with every operation present once on a unit that can execute it. The engine is skipped during boot when the target core's fault map is empty. A 1024-bundle image must take under 16,000 cycles at the default build. The cycles of the last run are reported in ENGINE_CYCLES and the marked bundles in ENGINE_MARKED.
+
+Run and bus traffic
+~~~~~~~~~~~~~~~~~~~
+
+A run starts with one read burst of three beats at the target's repair block, which returns FMAP_OP, FMAP_MUX and FMAP_PATH_0 to FMAP_PATH_7. The operator mix is the target's part of UNIT_OPS. The engine then reads the bundles in address order, up to four ahead of the search, and takes each bundle through three preparation cycles (register match against the previous bundles, interlock wait and operand paths, capability of every operation on every unit) and the search. The search runs over registers, one cycle to choose the start node and one per frontier step. A changed bundle is written back as a burst (two beats above four units, one beat otherwise), and then the bundle's mark word is written. Every bundle gets its mark write, in bundle order, and unchanged bundles are not written. Writes go before reads on the engine's port, so the reads of later bundles, the search and the writes of earlier ones overlap.
+
+A bus error answer on any request ends the run. The engine makes no further request, takes the responses still owed, sets ``error`` and pulses ``done``. Bundles and marks already written stay written. ``start`` and ``kat_start`` are ignored while the engine is busy.
+
+Known-answer check
+~~~~~~~~~~~~~~~~~~
+
+Before the guard, the engine runs a known-answer check on its own datapath, without bus traffic: it rebinds nine built-in bundles under a built-in fault map and mix and compares every output bundle and mark with a built-in answer. In the built-in mix every unit has all three operators, and the built-in map marks unit 1's ALU, operand B's mux of unit NUM_UNITS-2 and the result paths of every producer into operand A of unit 0 faulty. The bundles exercise a move to a NOP, a rotation, a forwarding fault, a multi-cycle block, a bundle under a control operation, an unfixable bundle, two stores that must not be exchanged and an illegal bundle. The answer table is generated for each NUM_UNITS by ``dv/model/pg_engine_kat_gen.py`` from a reference model of this section (``dv/model/pg_engine_ref.py``). The result is reported in DEFECT.KAT_PASS.
 
 Self-test and diagnosis
 -----------------------

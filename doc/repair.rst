@@ -89,7 +89,7 @@ A bus error answer on any request ends the run. The engine makes no further requ
 Known-answer check
 ~~~~~~~~~~~~~~~~~~
 
-Before the guard, the engine runs a known-answer check on its own datapath, without bus traffic: it rebinds nine built-in bundles under a built-in fault map and mix and compares every output bundle and mark with a built-in answer. In the built-in mix every unit has all three operators, and the built-in map marks unit 1's ALU, operand B's mux of unit NUM_UNITS-2 and the result paths of every producer into operand A of unit 0 faulty. The bundles exercise a move to a NOP, a rotation, a forwarding fault, a multi-cycle block, a bundle under a control operation, an unfixable bundle, two stores that must not be exchanged and an illegal bundle. The answer table is generated for each NUM_UNITS by ``dv/model/pg_engine_kat_gen.py`` from a reference model of this section (``dv/model/pg_engine_ref.py``). The result is reported in DEFECT.KAT_PASS.
+Before the guard, the engine runs a known-answer check on its own datapath, without bus traffic: it rebinds ten built-in bundles under a built-in fault map and mix and compares every output bundle and mark with a built-in answer. In the built-in mix every unit has all three operators, and the built-in map marks unit 1's ALU and its operand B mux, the result paths of every producer into operand A of unit 0, and the result path of unit 0 into operand B of unit NUM_UNITS-2 faulty. The bundles exercise a move to a NOP, a rotation, a forwarding fault, a multi-cycle block, a bundle under a control operation, an unfixable bundle, two stores that must not be exchanged and an illegal bundle. The answer table is generated for each NUM_UNITS by ``dv/model/pg_engine_kat_gen.py`` from a reference model of this section (``dv/model/pg_engine_ref.py``). The result is reported in DEFECT.KAT_PASS.
 
 Self-test and diagnosis
 -----------------------

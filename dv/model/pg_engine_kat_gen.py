@@ -43,7 +43,9 @@ ILLEGAL = 7 << 29
 def fault_map(nu):
     path = [0] * 8
     path[0] = sum(1 << (2 * p) for p in range(nu))
-    return ref.FaultMap(nu, fmap_op=1 << 3, fmap_mux=1 << (2 * (nu - 2) + 1), path_words=path)
+    path[nu - 2] |= 1 << (16 + 2 * 0 + 0)
+    mux = 1 << (2 * 1 + 1)
+    return ref.FaultMap(nu, fmap_op=1 << 3, fmap_mux=mux, path_words=path)
 
 
 def bundles(nu):
@@ -66,7 +68,11 @@ def bundles(nu):
     image.append(b)
 
     b = [0] * nu
-    b[first_ls] = store_word(1, 2, 0)
+    b[0] = alu_rr(0, 13, 1, 2)
+    image.append(b)
+
+    b = [0] * nu
+    b[first_ls] = store_word(13, 2, 0)
     b[nu - 1] = store_word(3, 2, 4)
     image.append(b)
 

@@ -125,8 +125,18 @@ module pg_engine #(
   wire run_mode = (mode_reg == MODE_RUN);
   wire kat_mode = (mode_reg == MODE_KAT);
 
-  wire [OPS_W-1:0] target_unit_ops;
-  assign target_unit_ops = UNIT_OPS[target*OPS_W+:OPS_W];
+  // a target past the last core takes no operator, so every operation is illegal there
+  reg [OPS_W-1:0] target_unit_ops;
+  integer core;
+
+  always @* begin
+    target_unit_ops = {OPS_W{1'b0}};
+    for (core = 0; core < NUM_CORES; core = core + 1) begin
+      if (target == core[2:0]) begin
+        target_unit_ops = UNIT_OPS[core*OPS_W+:OPS_W];
+      end
+    end
+  end
 
   // input bundles
   wire in_push;

@@ -39,16 +39,16 @@ module pg_engine_search #(
   reg [NU*NU-1:0] edge_reg;
 
   // identity placement
-  reg [NU*IW-1:0] identity;
+  wire [NU*IW-1:0] identity;
   integer u;
   integer v;
 
-  always @* begin
-    identity = {NU * IW{1'b0}};
-    for (u = 0; u < NU; u = u + 1) begin
-      identity[u*IW+:IW] = u[IW-1:0];
+  genvar g;
+  generate
+    for (g = 0; g < NU; g = g + 1) begin : g_identity
+      assign identity[g*IW+:IW] = g;
     end
-  end
+  endgenerate
 
   // operation now on each unit
   reg [NU-1:0] faulted;

@@ -55,6 +55,7 @@ module pg_engine #(
   localparam CREDIT_W = 3;
   localparam OUT_W = BUNDLE_W + `PG_PC_W + 2;
   localparam FMAP_BEATS = 3;
+  localparam [INDEX_W-1:0] DEPTH_LIMIT = `PG_PTCM_DEPTH;
   localparam [`PG_BUS_LEN_W-1:0] BUNDLE_LEN = TWO_BEATS ? 4'd1 : 4'd0;
   localparam [`PG_BUS_LEN_W-1:0] FMAP_LEN = FMAP_BEATS - 1;
   localparam [`PG_BUS_AW-1:0] REPAIR_BASE = `PG_ADDR_CSR_BASE + {16'd0, `PG_REG_REPAIR_BASE};
@@ -563,7 +564,7 @@ module pg_engine #(
           if (start) begin
             mode_reg   <= MODE_FMAP;
             target_reg <= target;
-            length_reg <= length;
+            length_reg <= (length > DEPTH_LIMIT) ? DEPTH_LIMIT : length;
             error_reg  <= 1'b0;
             marked_reg <= 32'd0;
             cycles_reg <= 32'd0;

@@ -25,16 +25,18 @@ DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NU
 DV_TESTS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch bank ecc multicore \
   axi_err host jtag reset boot_cycles
 DV_RANDOM_SEEDS := 1 2 3
+# random programs under random repairable fault sets: odd seeds reroute and split, even seeds delay only
+DV_FAULT_SEEDS := 1 2 3 4
 DV_REVIEW_LIST := dv/tests/review_tests.txt
 dv_review_runs = $(shell awk '!/^\#/ { for (i = 2; i < NF; i++) if ($$i == "$(1)") print $$1 }' $(DV_REVIEW_LIST))
-DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS))
+DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS)) $(addprefix fault_random,$(DV_FAULT_SEEDS))
 $(foreach config,$(DV_CONFIGS),$(eval DV_RUNS_$(config) := $(DV_RUNS) $(call dv_review_runs,$(config))))
 
 # these runs start from a random initial state of the cluster
 DV_RANDOM_INIT := smoke random3
 
-dv_test = $(if $(filter random%,$(1)),random,$(1))
-dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),1)
+dv_test = $(if $(filter random%,$(1)),random,$(if $(filter fault_random%,$(1)),fault_random,$(1)))
+dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),$(if $(filter fault_random%,$(1)),$(patsubst fault_random%,%,$(1)),1))
 dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1))
 dv_results = $(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
 

@@ -109,6 +109,7 @@ package pg_isa_pkg;
 
   localparam int CAUSE_NONE = int'(`PG_CAUSE_NONE);
   localparam int CAUSE_ILLEGAL = int'(`PG_CAUSE_ILLEGAL);
+  localparam int CAUSE_UNREPAIR = int'(`PG_CAUSE_UNREPAIR);
 
   // field decoders
   function automatic int f_class(slot_t s);

@@ -256,6 +256,10 @@ package pg_model_pkg;
     // are then not comparable.
     bit inexact[MAX_CORES];
 
+    // fault map as the host wrote it, for the unrepairable-operation check
+    bit [3*MAX_UNITS-1:0] fault_op[MAX_CORES];
+    bit [2*MAX_UNITS-1:0] fault_mux[MAX_CORES];
+
     // effects of the bundle being executed
     protected model_write_t pending_reg[$];
     protected model_write_t pending_pred[$];
@@ -286,6 +290,8 @@ package pg_model_pkg;
         task_core[core] = NO_TASK;
         epc[core] = 0;
         cause[core] = 0;
+        fault_op[core] = '0;
+        fault_mux[core] = '0;
         pc[core] = 0;
         exception_reason[core] = "";
         for (int level = 0; level < 2; level++) begin
@@ -422,6 +428,10 @@ package pg_model_pkg;
       reason = check_bundle(core, bundle);
       if (reason != "") begin
         take_exception(core, address, reason);
+        return;
+      end
+      if (unrepairable_slot(core, bundle) >= 0) begin
+        take_unrepairable(core, address);
         return;
       end
 
@@ -1221,6 +1231,89 @@ package pg_model_pkg;
         for (int index = 0; index < 4; index++) dtcm[core][(data_dst + 16 * beat + 4 * index) / 4] = line[index];
       end
       return 1'b1;
+    endfunction
+
+    // operator and mux bits of a core's fault map, in the FMAP_OP and FMAP_MUX layout
+    function void set_fault_map(int core, bit [31:0] op_word, bit [31:0] mux_word);
+      fault_op[core] = op_word[3*MAX_UNITS-1:0];
+      fault_mux[core] = mux_word[2*MAX_UNITS-1:0];
+    endfunction
+
+    // read-port muxes an operation takes its register operands through
+    function void operand_use(slot_t s, output bit use_a, output bit use_b);
+      use_a = 1'b0;
+      use_b = 1'b0;
+      case (f_class(s))
+        CLASS_ALU:
+          case (f_op(s))
+            ALU_RR: begin
+              use_a = (f_fn(s) != FN_MFSR);
+              use_b = (f_fn(s) != FN_MFSR && f_fn(s) != FN_MOV);
+            end
+            ALU_CMP: begin
+              use_a = 1'b1;
+              use_b = 1'b1;
+            end
+            ALU_MOVI: ;
+            default: use_a = 1'b1;
+          endcase
+        CLASS_SHIFT: begin
+          use_a = 1'b1;
+          use_b = (f_op(s) == SHIFT_RR);
+        end
+        CLASS_MAC: begin
+          use_a = (f_op(s) != MAC_ACCRD);
+          use_b = (f_op(s) != MAC_ACCRD && f_op(s) != MAC_ACCWR);
+        end
+        CLASS_MEM: begin
+          use_a = 1'b1;
+          use_b = (f_op(s) >= MEM_STW);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // conditions 1 and 2 of the capability rule
+    function bit static_capable(int core, int unit, slot_t s);
+      bit use_a;
+      bit use_b;
+      int needed;
+      if (unit >= num_units) return 1'b0;
+      case (f_class(s))
+        CLASS_NOP: return 1'b1;
+        CLASS_CTRL: return unit == 0;
+        CLASS_MEM: if (unit < num_units - 2) return 1'b0;
+        default: begin
+          needed = (f_class(s) == CLASS_ALU) ? OPS_ALU : (f_class(s) == CLASS_SHIFT) ? OPS_SHIFT : OPS_MAC;
+          if (!unit_ops[core][unit][needed] || fault_op[core][3*unit+needed]) return 1'b0;
+        end
+      endcase
+      operand_use(s, use_a, use_b);
+      if (use_a && fault_mux[core][2*unit]) return 1'b0;
+      if (use_b && fault_mux[core][2*unit+1]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // lowest slot whose operation no unit of the core can run, or -1
+    function int unrepairable_slot(int core, bundle_t bundle);
+      for (int slot = 0; slot < num_units; slot++) begin
+        slot_t s;
+        bit capable;
+        s = bundle[32*slot+:32];
+        if (f_class(s) == CLASS_NOP || f_class(s) == CLASS_CTRL) continue;
+        capable = 1'b0;
+        for (int unit = 0; unit < num_units; unit++) if (static_capable(core, unit, s)) capable = 1'b1;
+        if (!capable) return slot;
+      end
+      return -1;
+    endfunction
+
+    // the bundle does not issue and the core halts in the exception state
+    protected function void take_unrepairable(int core, int address);
+      if (trace) $display("model: core %0d unrepairable operation at %0d", core, address);
+      epc[core] = address;
+      cause[core] = CAUSE_UNREPAIR;
+      halt_core(core);
     endfunction
 
   endclass

@@ -173,6 +173,7 @@
     install_tasks(TABLE_ADDR);
     case (method)
       BOOT_STRAP: begin
+        refuse_strap_with_faults();
         boot_auto <= 1'b1;
         boot_table_addr <= TABLE_ADDR;
         reset_cluster();
@@ -182,6 +183,7 @@
         boot_auto <= 1'b0;
         boot_table_addr <= 32'h0;
         reset_cluster();
+        configure_repair();
         reg_write(`PG_REG_BOOT_TABLE, TABLE_ADDR);
         reg_write(`PG_REG_CTRL, 32'h2);
         model.boot_from_table(TABLE_ADDR);
@@ -190,6 +192,7 @@
         boot_auto <= 1'b0;
         boot_table_addr <= 32'h0;
         reset_cluster();
+        configure_repair();
         foreach (images[task_index]) begin
           for (int word = 0; word < 8; word++)
             reg_write(`PG_REG_TASK_BASE + `PG_REG_TASK_STRIDE * task_index + 4 * word, task_word(task_index, word));
@@ -387,6 +390,7 @@
     compare_ext_memory();
     for (int core = 0; core < NUM_CORES; core++) compare_dtcm(core);
     compare_core_registers();
+    check_router_counters();
   endtask
 
   // one task per core, each image built by the test

@@ -10,4 +10,5 @@ dv/tb/pg_axi_mem.sv
 dv/tb/pg_axil_host.sv
 dv/tb/pg_jtag_probe.sv
 dv/tb/pg_retire_monitor.sv
+dv/tb/pg_fault_plant.sv
 dv/tb/tb_top.sv

@@ -252,6 +252,11 @@ module tb_top;
       .jtag_tdo(jtag_tdo)
   );
 
+  pg_fault_plant #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_UNITS(NUM_UNITS)
+  ) u_plant ();
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_observe
     pg_retire_monitor #(
         .CORE(core),

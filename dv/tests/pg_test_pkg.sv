@@ -410,6 +410,11 @@ package pg_test_pkg;
     int loops_placed;
     int branches_placed;
 
+    // a small register pool makes most operands forwarded, and narrow memory makes the
+    // loads and stores of a bundle meet one word; both off by default
+    int register_pool;
+    bit narrow_memory;
+
     // r0 data area, r1 store area, r2 external scratch; random operations never write them
     localparam int BASE_DATA = 0;
     localparam int BASE_STORE = 1;
@@ -423,9 +428,12 @@ package pg_test_pkg;
       prog = new(core_view);
       loops_placed = 0;
       branches_placed = 0;
+      register_pool = 0;
+      narrow_memory = 0;
     endfunction
 
     function int random_register();
+      if (register_pool > 0) return rng.range(FIRST_DATA_REG, FIRST_DATA_REG + register_pool - 1);
       return rng.range(FIRST_DATA_REG, view.num_regs - 1);
     endfunction
 
@@ -496,6 +504,7 @@ package pg_test_pkg;
         base = BASE_STORE;
         offset = rng.range(-16, 255);
       end
+      if (narrow_memory && base != BASE_EXT) offset = 4 * rng.range(0, 3) + ((rng.percent(25)) ? rng.range(0, 3) : 0);
       op = rng.range(0, 7);
       // stores never write the data image, so its loads stay comparable with memory alone
       if (base == BASE_DATA && op >= MEM_STW) base = BASE_STORE;
@@ -591,6 +600,215 @@ package pg_test_pkg;
       for (int count = 0; count < body_bundles; count++) random_bundle(1, body_bundles - count);
       prog.finish();
       return prog;
+    endfunction
+  endclass
+
+  // fault-map elements
+  localparam int FAULT_OPERATOR = 0;
+  localparam int FAULT_MUX = 1;
+  localparam int FAULT_PATH = 2;
+
+  // MAC nets a MAC fault is forced onto, as the fault plant names them
+  localparam int MAC_NETS_PRODUCT = 1;
+  localparam int MAC_NETS_ACCUMULATE = 2;
+  localparam int MAC_NETS_BOTH = 3;
+
+  // unit is the operator's unit, the mux's unit or the consumer; index the operator or the operand
+  typedef struct {
+    int kind;
+    int unit;
+    int index;
+    int producer;
+    int path;
+    bit [39:0] mask;
+    bit [39:0] value;
+    int mac_nets;
+  } fault_t;
+
+  // one core's fault set: the map in register layout and the stuck bits behind each marked element
+  class pg_fault_set;
+    pg_core_view view;
+    fault_t faults[$];
+    bit [31:0] fmap_op;
+    bit [31:0] fmap_mux;
+    bit [31:0] fmap_path[MAX_UNITS];
+
+    function new(pg_core_view core_view);
+      view = core_view;
+      fmap_op = '0;
+      fmap_mux = '0;
+      foreach (fmap_path[consumer]) fmap_path[consumer] = '0;
+    endfunction
+
+    function bit empty();
+      return faults.size() == 0;
+    endfunction
+
+    function bit operator_faulty(int unit, int operator_index);
+      return fmap_op[3*unit+operator_index];
+    endfunction
+
+    function bit mux_faulty(int unit, int operand);
+      return fmap_mux[2*unit+operand];
+    endfunction
+
+    function bit path_faulty(int consumer, int operand, int producer, int path);
+      return fmap_path[consumer][16*operand+2*producer+path];
+    endfunction
+
+    function void add_operator(int unit, int operator_index, bit [39:0] mask = '1, bit [39:0] value = '0,
+                               int mac_nets = MAC_NETS_BOTH);
+      if (!view.ops[unit][operator_index]) $fatal(1, "unit %0d has no operator %0d to fault", unit, operator_index);
+      fmap_op[3*unit+operator_index] = 1'b1;
+      faults.push_back('{FAULT_OPERATOR, unit, operator_index, 0, 0, mask, value, mac_nets});
+    endfunction
+
+    function void add_mux(int unit, int operand, bit [31:0] mask = '1, bit [31:0] value = '0);
+      fmap_mux[2*unit+operand] = 1'b1;
+      faults.push_back('{FAULT_MUX, unit, operand, 0, 0, {8'h0, mask}, {8'h0, value}, 0});
+    endfunction
+
+    function void add_path(int consumer, int operand, int producer, int path, bit [31:0] mask = '1,
+                           bit [31:0] value = '0);
+      fmap_path[consumer][16*operand+2*producer+path] = 1'b1;
+      faults.push_back('{FAULT_PATH, consumer, operand, producer, path, {8'h0, mask}, {8'h0, value}, 0});
+    endfunction
+
+    // a healthy operator and two healthy read-port muxes on one unit; MEM on a load-store unit
+    function bit class_healthy(int cls);
+      for (int unit = 0; unit < view.num_units; unit++) begin
+        if (mux_faulty(unit, 0) || mux_faulty(unit, 1)) continue;
+        case (cls)
+          CLASS_ALU: if (view.ops[unit][OPS_ALU] && !operator_faulty(unit, OPS_ALU)) return 1'b1;
+          CLASS_SHIFT: if (view.ops[unit][OPS_SHIFT] && !operator_faulty(unit, OPS_SHIFT)) return 1'b1;
+          CLASS_MAC: if (view.ops[unit][OPS_MAC] && !operator_faulty(unit, OPS_MAC)) return 1'b1;
+          CLASS_MEM: if (view.is_lsu(unit)) return 1'b1;
+          default: return 1'b1;
+        endcase
+      end
+      return 1'b0;
+    endfunction
+
+    // every class of the REQ word has a healthy unit
+    function bit repairable(bit [3:0] req);
+      if (req[`PG_REQ_ALU] && !class_healthy(CLASS_ALU)) return 1'b0;
+      if (req[`PG_REQ_SHIFT] && !class_healthy(CLASS_SHIFT)) return 1'b0;
+      if (req[`PG_REQ_MAC] && !class_healthy(CLASS_MAC)) return 1'b0;
+      if (req[`PG_REQ_MEM] && !class_healthy(CLASS_MEM)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // DEFECT[3:0] as the register block derives it
+    function bit [3:0] healthy_classes();
+      return {class_healthy(CLASS_MEM), class_healthy(CLASS_MAC), class_healthy(CLASS_SHIFT),
+              class_healthy(CLASS_ALU)};
+    endfunction
+
+    // stuck bits: whole net at 0 or 1, one bit, or a random pattern
+    static function void random_stuck(pg_rng rng, int width, output bit [39:0] mask, output bit [39:0] value);
+      bit [39:0] full;
+      full = (width == 40) ? 40'hFF_FFFF_FFFF : 40'h00_FFFF_FFFF;
+      case (rng.below(4))
+        0: begin
+          mask = full;
+          value = rng.percent(50) ? full : '0;
+        end
+        1: begin
+          mask = 40'h1 << rng.below(width);
+          value = rng.percent(50) ? mask : '0;
+        end
+        2: begin
+          mask = 40'h1 << rng.below(4);
+          value = rng.percent(50) ? mask : '0;
+        end
+        default: begin
+          mask = {rng.next(), rng.next()} & full;
+          if (mask == 0) mask = 40'h1;
+          value = {rng.next(), rng.next()} & mask;
+        end
+      endcase
+    endfunction
+
+    // adds faults one at a time, keeping only those that leave every class of req healthy
+    function void add_random(pg_rng rng, int count, bit [3:0] req);
+      int attempts;
+      attempts = 0;
+      while (count > 0 && attempts < 200) begin
+        pg_fault_set trial;
+        bit [39:0] mask;
+        bit [39:0] value;
+        int draw;
+        attempts++;
+        trial = copy();
+        draw = rng.below(100);
+        if (draw < 40) begin
+          int unit;
+          int operator_index;
+          unit = rng.below(view.num_units);
+          operator_index = rng.below(3);
+          if (!view.ops[unit][operator_index] || operator_faulty(unit, operator_index)) continue;
+          random_stuck(rng, (operator_index == OPS_MAC) ? 40 : 32, mask, value);
+          trial.add_operator(unit, operator_index, mask, value, 1 + rng.below(3));
+        end else if (draw < 65) begin
+          int unit;
+          int operand;
+          unit = rng.below(view.num_units);
+          operand = rng.below(2);
+          if (mux_faulty(unit, operand)) continue;
+          random_stuck(rng, 32, mask, value);
+          trial.add_mux(unit, operand, mask[31:0], value[31:0]);
+        end else begin
+          int consumer;
+          int operand;
+          int producer;
+          int path;
+          consumer = rng.below(view.num_units);
+          operand = rng.below(2);
+          producer = rng.below(view.num_units);
+          path = rng.below(2);
+          if (path_faulty(consumer, operand, producer, path)) continue;
+          random_stuck(rng, 32, mask, value);
+          trial.add_path(consumer, operand, producer, path, mask[31:0], value[31:0]);
+        end
+        if (!trial.repairable(req)) continue;
+        faults.push_back(trial.faults[$]);
+        fmap_op = trial.fmap_op;
+        fmap_mux = trial.fmap_mux;
+        fmap_path = trial.fmap_path;
+        count--;
+      end
+    endfunction
+
+    function pg_fault_set copy();
+      pg_fault_set other;
+      other = new(view);
+      other.faults = faults;
+      other.fmap_op = fmap_op;
+      other.fmap_mux = fmap_mux;
+      other.fmap_path = fmap_path;
+      return other;
+    endfunction
+
+    function string describe();
+      string text;
+      string names[3];
+      names = '{"alu", "shift", "mac"};
+      text = "";
+      foreach (faults[index]) begin
+        fault_t f;
+        f = faults[index];
+        case (f.kind)
+          FAULT_OPERATOR:
+            text = {text, $sformatf("%s u%0d", names[f.index], f.unit)};
+          FAULT_MUX:
+            text = {text, $sformatf("mux %s u%0d", f.index ? "b" : "a", f.unit)};
+          default:
+            text = {text, $sformatf("%s path u%0d->u%0d.%s", f.path ? "write-back" : "result", f.producer, f.unit,
+                                    f.index ? "b" : "a")};
+        endcase
+        text = {text, $sformatf(" stuck 0x%0h/0x%0h; ", f.value, f.mask)};
+      end
+      return (text == "") ? "none" : text;
     endfunction
   endclass
 

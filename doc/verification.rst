@@ -23,10 +23,10 @@ Invariants
      - status
    * - For any repairable fault set, architectural results and AXI writes equal the fault-free model's
      - the scoreboard below, with the fault plant active and the model fault-free
-     - the scoreboard runs in every top-level run, without faults, because the fault plant is not written yet
+     - the scoreboard runs in every top-level run, and with faults in the ``fault_random`` runs and the ``router_*`` cases
    * - No operation ever reaches an operator marked faulty
-     - a bound checker that compares ``alu_valid``, ``shift_valid`` and ``mac_valid`` (:doc:`fault_model`) with the core's fault map in every cycle, and router assertions for muxes and forwarding paths
-     - not written yet, because the router, the fault map and the valid nets are not built
+     - the bound checker ``pg_fault_checker`` (below)
+     - written, and bound into the testbench once the execution stage drives the use nets
    * - Each engine output bundle is a permutation of its input, with every operation present once on a unit that can execute it
      - a checker that reads the image before and after each engine run: equal multisets of slots, every operation with the static capability on its new unit, marked bundles unchanged, no two stores exchanged
      - not written yet, because the engine is not built
@@ -89,8 +89,11 @@ Testbench
 * An AXI4 memory with configurable backpressure and latency on every channel, read data reordering and interleaving across IDs, and SLVERR or DECERR on chosen address ranges, also once only.
 * A host on AXI4-Lite.
 * A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
-* A fault plant that forces stuck bits onto the nets of :doc:`fault_model` from the testbench. It is not written yet.
+* A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
 * Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers and the FIFOs (``dv/checkers``).
+* The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
+
+At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.
 
 Tests run with assertions on, on fixed seeds, directed and random, with backpressure, error responses and resets under traffic. Two runs (``smoke`` and ``random3``) start from a random initial state and check that every control output is known after reset.
 
@@ -221,47 +224,51 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``router_reroute``
      - every single operator fault with an idle twin costs no cycle
      -
-     - not written yet, because the router and the fault plant are not built
+     - not written yet
+   * - ``fault_random1`` to ``fault_random4``
+     - random programs with dense forwarding and loads and stores that meet one word, on every core, each core with an empty map or one to four random faults (operators, muxes, paths) that leave every class of its task healthy, odd seeds in reroute-and-split mode and even seeds in delay-only mode, against the fault-free model
+     -
+     - STATUS_RANDOM
    * - ``router_two_faults``
-     - a bundle that needs one reroute and one delay
+     - a bundle that needs one reroute and one delay, with a same-bundle write of a register the delayed operation reads
      - DR-2
-     - not written yet, router not built
+     - STATUS_TWO
    * - ``router_split_memory_order``
-     - {store, load} and two stores to one word with a faulty operand-A mux, in both modes
-     - DR-5
-     - not written yet, router not built
+     - {store, load} with the load's operand-A mux faulty, {load, store} with the load's mux faulty, two stores to one word with the lower store's data mux faulty, and two stores to one word with a faulty result path into the lower store, each in both modes
+     - DR-5, DR-6
+     - STATUS_MEM
    * - ``router_multi_cycle_split``
-     - three MACs with the MACs of units 1 and 2 faulty, and at 8 units three of four MACs faulty
+     - three MACs with the MACs of units 1 and 2 faulty (four MACs, three faulty, at 8 units), and the same bundle with one healthy MAC unit left, which takes three or four issue cycles; the last delayed MAC reads a register its own bundle rewrites
      - DR-7
-     - not written yet, router not built
+     - STATUS_MULTI
    * - ``router_split_mac_in_flight``
-     - a bundle split while a multiply-accumulate is still in flight
+     - a bundle split while the MUL and MAC of the previous bundle are in flight, its delayed MAC reading the MUL result and an ACCRD of the bundle reading the in-flight accumulator
      -
-     - not written yet, router not built
+     - STATUS_INFLIGHT
    * - ``router_forwarding_fault``
-     - a faulted forwarding path with a dependency in the next bundle
+     - a faulty result path into a consumer in the next bundle, rerouted onto an idle unit, a one-cycle wait with no idle unit, and a wait for the register file when both paths are faulty
      -
-     - not written yet, router not built
+     - STATUS_FORWARD
    * - ``router_hold_paths``
-     - the bank-conflict hold with a faulty write-back path
+     - the bank-conflict hold with a value pending on the result path and the write-back path of the same producer faulty
      - DR-4
-     - not written yet, router not built
+     - STATUS_HOLD
    * - ``router_predicated_producers``
-     - predicated producers of one register with a faulty path to one candidate
+     - predicated producers of one register with a faulty write-back path to the older, unpredicated candidate, with and without an idle unit
      - R2-2
-     - not written yet, router not built
+     - STATUS_PRED
    * - ``router_unit0_control``
-     - reroute onto unit 0 under BR, and none under CALL, JR and LOOPR
+     - reroute onto unit 0 under BR and LOOP, and a split instead under CALL and LOOPR
      - DR-16
-     - not written yet, router not built
+     - STATUS_UNIT0
    * - ``router_empty_map``
-     - with an empty map REROUTES and FALLBACK_CYCLES stay zero, and a hand-scheduled kernel takes the model's count of executed bundles in CYCLES plus the constant pipeline fill
+     - straight-line random programs without a repair configuration and with an empty map in either mode: CYCLES equals BUNDLES, INTERLOCK and the hold counters plus one constant on every core and in every run, and the router counters stay zero
      -
-     - not written yet, router not built
+     - STATUS_EMPTY
    * - ``router_unrepairable``
-     - a host-written map leaves a class with no healthy unit, and the core halts with CAUSE 3
+     - a host-written map leaves SHIFT with no healthy unit while the task's REQ word leaves it out: the core halts at the shift with CAUSE 3, EPC at the bundle, STATE exception and the core-exception event
      -
-     - not written yet, router not built
+     - STATUS_UNREP
    * - ``engine_rotation``
      - a rotation path with no NOP slot
      -

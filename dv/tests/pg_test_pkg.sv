@@ -414,6 +414,7 @@ package pg_test_pkg;
     // loads and stores of a bundle meet one word; both off by default
     int register_pool;
     bit narrow_memory;
+    bit control_ops;
 
     // r0 data area, r1 store area, r2 external scratch; random operations never write them
     localparam int BASE_DATA = 0;
@@ -430,6 +431,7 @@ package pg_test_pkg;
       branches_placed = 0;
       register_pool = 0;
       narrow_memory = 0;
+      control_ops = 1;
     endfunction
 
     function int random_register();
@@ -597,7 +599,7 @@ package pg_test_pkg;
         values.push_back(rng.next());
       end
       prog.load_constants(regs, values);
-      for (int count = 0; count < body_bundles; count++) random_bundle(1, body_bundles - count);
+      for (int count = 0; count < body_bundles; count++) random_bundle(control_ops, body_bundles - count);
       prog.finish();
       return prog;
     endfunction

@@ -20,6 +20,7 @@
   `include "test_mutant_regs.svh"
   `include "test_fault_common.svh"
   `include "test_fault_random.svh"
+  `include "test_fault_directed.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -65,6 +66,16 @@
   `PG_TEST(dr19_defect_record)
   `PG_TEST(mutant_regs)
   `PG_TEST(fault_random)
+  `PG_TEST(router_split_mac_in_flight)
+  `PG_TEST(router_forwarding_fault)
+  `PG_TEST(router_split_memory_order)
+  `PG_TEST(router_multi_cycle_split)
+  `PG_TEST(router_hold_paths)
+  `PG_TEST(router_unit0_control)
+  `PG_TEST(router_predicated_producers)
+  `PG_TEST(router_unrepairable)
+  `PG_TEST(router_empty_map)
+  `PG_TEST(router_two_faults)
 
   task automatic run_test(string name);
     #1;

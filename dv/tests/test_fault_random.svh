@@ -12,7 +12,7 @@
     for (int core = 0; core < NUM_CORES; core++) begin
       pg_random_program generator;
       generator = new(views[core], test_seed * 1000 + 500 + core, 40 + rng.below(16));
-      generator.register_pool = rng.percent(70) ? 6 + rng.below(6) : 0;
+      generator.register_pool = rng.percent(70) ? NUM_UNITS + rng.below(6) : 0;
       generator.narrow_memory = rng.percent(50);
       images[core].take(generator.generate_program(core));
       fill_data(images[core], DATA_BYTES / 4, test_seed * 91 + core);

@@ -49,9 +49,9 @@
       reg_read(repair_reg(core, `PG_REP_ROUTER), value);
       check(value[0] == router_delay_only[core], $sformatf("core %0d ROUTER reads 0x%08h", core, value));
       reg_read(repair_reg(core, `PG_REP_DEFECT), value);
-      check(value[3:0] == set.healthy_classes(),
-            $sformatf("core %0d DEFECT classes 0x%0h, expected 0x%0h from the map and the mix", core, value[3:0],
-                      set.healthy_classes()));
+      check(value[3:0] == 4'h0 && !value[`PG_DEFECT_DIAG_DONE],
+            $sformatf("core %0d DEFECT 0x%03h before boot, expected the classes zero while DIAG_DONE is clear", core,
+                      value));
 
       model.set_fault_map(core, set.fmap_op, set.fmap_mux);
       foreach (set.faults[index]) begin
@@ -81,6 +81,20 @@
       reg_read(repair_reg(core, `PG_REP_REROUTES), reroutes);
       reg_read(repair_reg(core, `PG_REP_FALLBACK), fallback);
       reg_read(repair_reg(core, `PG_REP_FALLBACK_UNMARKED), unmarked);
+
+      // the healthy classes follow the kept map once DIAG_DONE is set; the boot tests check
+      // DIAG_DONE itself
+      if (faults_configured) begin
+        bit [31:0] defect;
+        reg_read(repair_reg(core, `PG_REP_DEFECT), defect);
+        if (defect[`PG_DEFECT_DIAG_DONE])
+          check(defect[3:0] == fault_sets[core].healthy_classes(),
+                $sformatf("core %0d DEFECT 0x%03h after boot, expected classes 0x%0h from the map and the mix", core,
+                          defect, fault_sets[core].healthy_classes()));
+        else
+          check(defect[3:0] == 4'h0, $sformatf("core %0d DEFECT 0x%03h: classes set while DIAG_DONE is clear", core,
+                                               defect));
+      end
       if (empty_map) begin
         check(reroutes == 0 && fallback == 0 && unmarked == 0,
               $sformatf("core %0d with an empty fault map: REROUTES %0d, FALLBACK_CYCLES %0d, FALLBACK_UNMARKED %0d",

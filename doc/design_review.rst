@@ -20,7 +20,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Tag compares, forwarding-fault lookup and a serial allocation of idle units take 3.25 ns in ID at 6 units and 4 ns at 8.
      - serious
      - Static capability is computed in IF2, and ID makes one reroute pick. Other operations are delayed.
-     - ``router_two_faults`` at default, maximal and hetero, STATUS_TWO. The synthesis timing of ID with the router has not been run
+     - ``router_two_faults`` at default, maximal and hetero, passing. The synthesis timing of ID with the router has not been run
    * - DR-3
      - Operand select, address add, decode, conflict test and macro steering overflow EX1, and the conflict stall reaches the front end after the bundle has moved on.
      - serious
@@ -30,22 +30,22 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A bank-conflict stall of the front end only lets the next bundle reach EX1 a cycle late, so its operand arrives on a faulty write-back path instead of the healthy result path the router checked.
      - serious
      - All interlocks are decided in ID, and later events hold every stage and forwarding register.
-     - ``router_hold_paths`` at default, maximal and hetero, with the fault plant on the write-back path, STATUS_HOLD
+     - ``router_hold_paths`` at default, maximal and hetero, with the fault plant on the write-back path, passing
    * - DR-5
      - With unit 5's operand-A mux faulty, {st r1,[r2] on unit 4; ld r3,[r2] on unit 5} delays the load, which then reads the new word. A delayed lower-slot store to the same word as another store loses its order as well.
      - serious
      - Memory operations of a split keep bundle order, loads before stores and stores in slot order.
-     - ``router_split_memory_order`` at the four builds, both cases in both modes, STATUS_MEM
+     - ``router_split_memory_order`` at the four builds, both cases in both modes, passing
    * - DR-6
      - An engine rotation through units 4 and 5 exchanges two stores to one word, so memory keeps the wrong value although the bundle is a permutation.
      - serious
      - The engine never exchanges two stores and marks such a bundle. The router never exchanges them either.
-     - the router side by ``router_split_memory_order`` (two stores to one word behind a faulty result path, in both modes), STATUS_MEM. The engine side is not yet written, engine not built (planned: ``engine_store_pair``)
+     - the router side by ``router_split_memory_order`` (two stores to one word behind a faulty result path, in both modes), passing. The engine side is not yet written, engine not built (planned: ``engine_store_pair``)
    * - DR-7
      - With two MACs faulty, a bundle of three MACs needs two extra issue cycles, and at 8 units a fourth issue cycle would read its own bundle's results.
      - serious
      - A split takes as many cycles as needed, with operands captured at the original read and completed by older results only.
-     - ``router_multi_cycle_split`` at default, maximal and hetero, STATUS_MULTI
+     - ``router_multi_cycle_split`` at default, maximal and hetero, passing
    * - DR-8
      - A fault in a core's only multiplier leaves the engine marking bundles and reporting done, so the core halts at its first MAC after release.
      - serious
@@ -90,7 +90,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - An operation rerouted onto unit 0 collides with a CALL link write or a loop count read through unit 0's ports.
      - minor
      - Unit 0 is idle only under control operations that use none of its ports.
-     - ``router_unit0_control`` at the four builds, STATUS_UNIT0
+     - ``router_unit0_control`` at the four builds, passing
    * - DR-17
      - A sub-word store over a double-bit error re-encodes corrupt data with clean check bits.
      - minor
@@ -130,7 +130,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A consumer's register has a predicated producer one bundle back and an unpredicated one two bundles back. ID cannot know which one delivers, so a faulty path from the older one goes unchecked when the predicate turns out false.
      - serious
      - ID marks every in-flight producer back to the first unpredicated one as a candidate, EX1 takes the youngest whose predicate is true, and the router requires every candidate's path to be healthy or waits.
-     - ``r2_pred_forward``, passing at the four builds, for the candidate choice in EX1. The router's check of every candidate's path by ``router_predicated_producers`` at default, maximal and hetero, STATUS_PRED
+     - ``r2_pred_forward``, passing at the four builds, for the candidate choice in EX1. The router's check of every candidate's path by ``router_predicated_producers`` at default, maximal and hetero, passing
    * - R2-3
      - A core whose self-test never completes reaches the global phase with an empty or partial fault map, and foreign repair rebinds its program for faults it never found.
      - serious

@@ -228,47 +228,47 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``fault_random1`` to ``fault_random4``
      - random programs with dense forwarding and loads and stores that meet one word, on every core, each core with an empty map or one to four random faults (operators, muxes, paths) that leave every class of its task healthy, odd seeds in reroute-and-split mode and even seeds in delay-only mode, against the fault-free model
      -
-     - STATUS_RANDOM
+     - passes at the four builds
    * - ``router_two_faults``
      - a bundle that needs one reroute and one delay, with a same-bundle write of a register the delayed operation reads
      - DR-2
-     - STATUS_TWO
+     - passes at default, maximal and hetero
    * - ``router_split_memory_order``
      - {store, load} with the load's operand-A mux faulty, {load, store} with the load's mux faulty, two stores to one word with the lower store's data mux faulty, and two stores to one word with a faulty result path into the lower store, each in both modes
      - DR-5, DR-6
-     - STATUS_MEM
+     - passes at the four builds
    * - ``router_multi_cycle_split``
      - three MACs with the MACs of units 1 and 2 faulty (four MACs, three faulty, at 8 units), and the same bundle with one healthy MAC unit left, which takes three or four issue cycles; the last delayed MAC reads a register its own bundle rewrites
      - DR-7
-     - STATUS_MULTI
+     - passes at default, maximal and hetero
    * - ``router_split_mac_in_flight``
      - a bundle split while the MUL and MAC of the previous bundle are in flight, its delayed MAC reading the MUL result and an ACCRD of the bundle reading the in-flight accumulator
      -
-     - STATUS_INFLIGHT
+     - passes at default, maximal and hetero
    * - ``router_forwarding_fault``
      - a faulty result path into a consumer in the next bundle, rerouted onto an idle unit, a one-cycle wait with no idle unit, and a wait for the register file when both paths are faulty
      -
-     - STATUS_FORWARD
+     - passes at default, maximal and hetero
    * - ``router_hold_paths``
      - the bank-conflict hold with a value pending on the result path and the write-back path of the same producer faulty
      - DR-4
-     - STATUS_HOLD
+     - passes at default, maximal and hetero
    * - ``router_predicated_producers``
      - predicated producers of one register with a faulty write-back path to the older, unpredicated candidate, with and without an idle unit
      - R2-2
-     - STATUS_PRED
+     - passes at default, maximal and hetero
    * - ``router_unit0_control``
      - reroute onto unit 0 under BR and LOOP, and a split instead under CALL and LOOPR
      - DR-16
-     - STATUS_UNIT0
+     - passes at the four builds
    * - ``router_empty_map``
      - straight-line random programs without a repair configuration and with an empty map in either mode: CYCLES equals BUNDLES, INTERLOCK and the hold counters plus one constant on every core and in every run, and the router counters stay zero
      -
-     - STATUS_EMPTY
+     - passes at the four builds
    * - ``router_unrepairable``
      - a host-written map leaves SHIFT with no healthy unit while the task's REQ word leaves it out: the core halts at the shift with CAUSE 3, EPC at the bundle, STATE exception and the core-exception event
      -
-     - STATUS_UNREP
+     - passes at the four builds
    * - ``engine_rotation``
      - a rotation path with no NOP slot
      -
@@ -421,8 +421,8 @@ Measured targets
      - the kernel performance run
      - not yet measured, the router and the engine are not built
    * - zero added cycles with an empty fault map
-     - ``router_empty_map`` in ``make test``
-     - not yet measured, the router is not built
+     - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
+     - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
    * - 98% of collapsed stuck-at faults in the unit operators localized to operator and unit
      - the kyupy localization run
      - not yet measured, the self-test unit is not built

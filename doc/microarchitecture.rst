@@ -443,6 +443,10 @@ Coordinator, register block and firewall
      - register block, coordinator
      - 4*NC
      - DEFECT[3:0] of each core, from its fault map and mix
+   * - ``fmap_empty``
+     - register block, coordinator
+     - NC
+     - core *k*'s FMAP_OP, FMAP_MUX and FMAP_PATH_c words are all zero
    * - ``key_done``
      - register block, coordinator
      - NC
@@ -463,14 +467,14 @@ Coordinator, register block and firewall
      - coordinator, register block
      - 4*NC
      - REPAIR_STATUS
-   * - ``coord_value``
+   * - ``coord_status``
      - coordinator, register block
      - 16
      - COORD
    * - ``task_state``
      - coordinator, register block
-     - 5*NC
-     - TASK_STATE, PROGRESS and UNASSIGNED
+     - 4*NC
+     - TASK_STATE of task *t*: PROGRESS in bits 2:0, UNASSIGNED in bit 3
    * - ``remap_write``, ``remap_task``, ``remap_value``
      - coordinator, register block
      - 1, 3, 3
@@ -491,3 +495,5 @@ Coordinator, register block and firewall
      - crossbar and register block, register block
      - 1, 32, 5
      - one refused write, logged in FW_ADDR and FW_INFO
+
+The coordinator samples ``diag_done`` in the cycle after the ``selftest_done`` pulse, and ``engine_kat_pass`` and ``guard_port_pass`` two cycles after the later of ``engine_kat_done`` and ``guard_done``, so each level must be valid by then. The ``key_done`` pulse must come no later than that cycle. An engine must drop ``engine_error`` in the cycle after it takes ``engine_start``, because the coordinator ignores the error level only in the cycle of the start. The coordinator holds ``engine_target`` and ``engine_length`` after a start, and keeps a direct transfer request unchanged until ``xfer_direct_ready`` takes it. A request is withdrawn untaken only when its core is stopped at the barrier or its master loses the role.

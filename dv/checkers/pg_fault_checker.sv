@@ -98,12 +98,16 @@ module pg_fault_checker #(
   else $error("REROUTES counted with an empty fault map");
 
   a_empty_map_no_fallback :
-  assert property (map_empty && $past(map_empty) |-> $stable(perf_fallback) && $stable(perf_fallback_unmarked))
+  assert property (map_empty && $past(
+      map_empty
+  ) |-> $stable(
+      {perf_fallback, perf_fallback_unmarked}
+  ))
   else $error("FALLBACK_CYCLES counted with an empty fault map");
 
   a_unmarked_within_fallback :
   assert property (perf_fallback_unmarked <= perf_fallback)
-  else $error("FALLBACK_UNMARKED %0d above FALLBACK_CYCLES %0d", perf_fallback_unmarked, perf_fallback);
+  else $error("FALLBACK_UNMARKED above FALLBACK_CYCLES");
 
   // router outcomes seen in the runs
   c_reroute :

@@ -60,15 +60,15 @@ module pg_fault_plant #(
     for (int core = 0; core < NUM_CORES; core++) begin
       for (int unit = 0; unit < NUM_UNITS; unit++) begin
         for (int net = 0; net < 4; net++) begin
-          operator_mask[core][unit][net] = '0;
+          operator_mask[core][unit][net]  = '0;
           operator_value[core][unit][net] = '0;
         end
         for (int operand = 0; operand < 2; operand++) begin
-          mux_mask[core][unit][operand] = '0;
+          mux_mask[core][unit][operand]  = '0;
           mux_value[core][unit][operand] = '0;
           for (int producer = 0; producer < NUM_UNITS; producer++) begin
             for (int path = 0; path < 2; path++) begin
-              path_mask[core][unit][operand][producer][path] = '0;
+              path_mask[core][unit][operand][producer][path]  = '0;
               path_value[core][unit][operand][producer][path] = '0;
             end
           end
@@ -95,20 +95,24 @@ module pg_fault_plant #(
     case (operator_index)
       `PG_OPERATOR_ALU: begin
         operator_mask[core][unit][NET_ALU] |= {8'h0, mask[31:0]};
-        operator_value[core][unit][NET_ALU] = merge(operator_value[core][unit][NET_ALU], {8'h0, mask[31:0]}, {8'h0, value[31:0]});
+        operator_value[core][unit][NET_ALU] =
+            merge(operator_value[core][unit][NET_ALU], {8'h0, mask[31:0]}, {8'h0, value[31:0]});
       end
       `PG_OPERATOR_SHIFT: begin
         operator_mask[core][unit][NET_SHIFT] |= {8'h0, mask[31:0]};
-        operator_value[core][unit][NET_SHIFT] = merge(operator_value[core][unit][NET_SHIFT], {8'h0, mask[31:0]}, {8'h0, value[31:0]});
+        operator_value[core][unit][NET_SHIFT] =
+            merge(operator_value[core][unit][NET_SHIFT], {8'h0, mask[31:0]}, {8'h0, value[31:0]});
       end
       default: begin
         if (mac_nets & MAC_PRODUCT) begin
           operator_mask[core][unit][NET_MAC_PRODUCT] |= {8'h0, mask[31:0]};
-          operator_value[core][unit][NET_MAC_PRODUCT] = merge(operator_value[core][unit][NET_MAC_PRODUCT], {8'h0, mask[31:0]}, {8'h0, value[31:0]});
+          operator_value[core][unit][NET_MAC_PRODUCT] = merge(
+              operator_value[core][unit][NET_MAC_PRODUCT], {8'h0, mask[31:0]}, {8'h0, value[31:0]});
         end
         if (mac_nets & MAC_ACCUMULATE) begin
           operator_mask[core][unit][NET_MAC_ACCUMULATE] |= mask;
-          operator_value[core][unit][NET_MAC_ACCUMULATE] = merge(operator_value[core][unit][NET_MAC_ACCUMULATE], mask, value);
+          operator_value[core][unit][NET_MAC_ACCUMULATE] =
+              merge(operator_value[core][unit][NET_MAC_ACCUMULATE], mask, value);
         end
       end
     endcase
@@ -116,7 +120,8 @@ module pg_fault_plant #(
     revision++;
   endfunction
 
-  function automatic void stuck_mux(int core, int unit, int operand, bit [31:0] mask, bit [31:0] value);
+  function automatic void stuck_mux(int core, int unit, int operand, bit [31:0] mask,
+                                    bit [31:0] value);
     if (!in_range(core, unit) || operand < 0 || operand > 1)
       $fatal(1, "fault plant: no mux %0d on core %0d unit %0d", operand, core, unit);
     mux_mask[core][unit][operand] |= mask;
@@ -127,12 +132,14 @@ module pg_fault_plant #(
 
   function automatic void stuck_path(int core, int consumer, int operand, int producer, int path,
                                      bit [31:0] mask, bit [31:0] value);
-    if (!in_range(core, consumer) || !in_range(core, producer) || operand < 0 || operand > 1 || path < 0 ||
-        path > 1)
-      $fatal(1, "fault plant: no path %0d from unit %0d into operand %0d of unit %0d on core %0d", path, producer,
-             operand, consumer, core);
+    bit valid;
+    valid = in_range(core, consumer) && in_range(core, producer);
+    valid &= operand >= 0 && operand <= 1 && path >= 0 && path <= 1;
+    if (!valid)
+      $fatal(1, "fault plant: no path %0d from unit %0d into unit %0d", path, producer, consumer);
     path_mask[core][consumer][operand][producer][path] |= mask;
-    path_value[core][consumer][operand][producer][path] = 32'(merge(path_value[core][consumer][operand][producer][path], mask, value));
+    path_value[core][consumer][operand][producer][path] =
+        32'(merge(path_value[core][consumer][operand][producer][path], mask, value));
     active++;
     revision++;
   endfunction
@@ -147,9 +154,11 @@ module pg_fault_plant #(
         `PG_PLANT_32(tb_top.dut.g_core[core].u_core.u_exec.g_unit[unit].u_unit.shift_result,
                      operator_mask[core][unit][NET_SHIFT], operator_value[core][unit][NET_SHIFT])
         `PG_PLANT_32(tb_top.dut.g_core[core].u_core.u_exec.g_unit[unit].u_unit.mac_product,
-                     operator_mask[core][unit][NET_MAC_PRODUCT], operator_value[core][unit][NET_MAC_PRODUCT])
+                     operator_mask[core][unit][NET_MAC_PRODUCT],
+                     operator_value[core][unit][NET_MAC_PRODUCT])
         `PG_PLANT_40(tb_top.dut.g_core[core].u_core.u_exec.g_unit[unit].u_unit.mac_accumulate,
-                     operator_mask[core][unit][NET_MAC_ACCUMULATE], operator_value[core][unit][NET_MAC_ACCUMULATE])
+                     operator_mask[core][unit][NET_MAC_ACCUMULATE],
+                     operator_value[core][unit][NET_MAC_ACCUMULATE])
       end
 
       // read-port muxes

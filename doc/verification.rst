@@ -26,7 +26,7 @@ Invariants
      - the scoreboard runs in every top-level run, and with faults in the ``fault_random`` runs and the ``router_*`` cases
    * - No operation ever reaches an operator marked faulty
      - the bound checker ``pg_fault_checker`` (below)
-     - written, and bound into the testbench once the execution stage drives the use nets
+     - runs in every top-level run
    * - Each engine output bundle is a permutation of its input, with every operation present once on a unit that can execute it
      - a checker that reads the image before and after each engine run: equal multisets of slots, every operation with the static capability on its new unit, marked bundles unchanged, no two stores exchanged
      - not written yet, because the engine is not built

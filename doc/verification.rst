@@ -225,9 +225,9 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - passes
    * - ``router_reroute``
-     - every single operator fault with an idle twin costs no cycle
+     - every single operator fault with an idle twin, one run each in reroute-and-split mode, costs no cycle and one reroute
      -
-     - not written yet
+     - STATUS_REROUTE
    * - ``fault_random1`` to ``fault_random4``
      - random programs with dense forwarding and loads and stores that meet one word, on every core, each core with an empty map or one to four random faults (operators, muxes, paths) that leave every class of its task healthy, odd seeds in reroute-and-split mode and even seeds in delay-only mode, against the fault-free model
      -
@@ -307,7 +307,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``kernel_fir_mac_fault``
      - FIR kernel with each single MAC fault after engine repair
      - R2-4
-     - not written yet, router, engine and fault plant not built
+     - not written yet, engine not built
    * - ``boot_single_multiplier``
      - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped
      - DR-8

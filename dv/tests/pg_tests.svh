@@ -76,6 +76,7 @@
   `PG_TEST(router_unrepairable)
   `PG_TEST(router_empty_map)
   `PG_TEST(router_two_faults)
+  `PG_TEST(router_reroute)
 
   task automatic run_test(string name);
     #1;

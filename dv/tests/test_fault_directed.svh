@@ -577,3 +577,37 @@
       else fault_case_expect("DR-2 reroute and delay in one bundle", ok, reroutes, fallback, 0, 1);
     end
   endtask
+
+  // every single operator fault that has an idle twin costs no cycle in reroute-and-split mode:
+  // the operation moves to the lowest idle unit with a healthy operator of its class
+  task automatic test_router_reroute();
+    bit ok;
+    bit [31:0] reroutes;
+    bit [31:0] fallback;
+    int cases;
+    cases = 0;
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      for (int operator_index = 0; operator_index < 3; operator_index++) begin
+        slot_t op;
+        string name;
+        if (!views[0].ops[unit][operator_index] || views[0].units_with(CLASS_ALU + operator_index) < 2) continue;
+        fault_case_begin(0);
+        fault_case_set.add_operator(unit, operator_index, 40'hFF_FFFF_FFFF, 40'hAA_AAAA_AAAA);
+        fault_case_setup();
+        case (operator_index)
+          OPS_ALU: op = enc_sub(20, 10, 11);
+          OPS_SHIFT: op = enc_shli(20, 11, 5);
+          default: op = enc_mul(20, 10, 11, 1);
+        endcase
+        void'(fault_case_bundle('{unit}, '{op}));
+        fault_case_prog.nops(2);
+        void'(fault_case_bundle('{healthy_alu_unit(0)}, '{enc_add(21, 20, 12)}));
+        name = $sformatf("single %s fault on unit %0d", (operator_index == OPS_ALU) ? "ALU" :
+                         (operator_index == OPS_SHIFT) ? "shifter" : "MAC", unit);
+        fault_case_run(name, ok, reroutes, fallback);
+        fault_case_expect(name, ok, reroutes, fallback, 1, 0);
+        cases++;
+      end
+    end
+    check(cases > 0, "router_reroute found no operator with a twin");
+  endtask

@@ -13,3 +13,4 @@ dv/tb/pg_retire_monitor.sv
 dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
 dv/tb/tb_top.sv
+dv/checkers/pg_router_checker.sv

@@ -18,6 +18,7 @@
   `include "test_boot_cycles.svh"
   `include "test_review.svh"
   `include "test_mutant_regs.svh"
+  `include "test_kernel_run.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -62,6 +63,10 @@
   `PG_TEST(dr18_mac_chain)
   `PG_TEST(dr19_defect_record)
   `PG_TEST(mutant_regs)
+  `PG_TEST(kernel_fir16)
+  `PG_TEST(kernel_fir32)
+  `PG_TEST(kernel_fft)
+  `PG_TEST(kernel_dct)
 
   task automatic run_test(string name);
     #1;

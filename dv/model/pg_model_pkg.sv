@@ -263,6 +263,8 @@ package pg_model_pkg;
     protected model_store_t pending_store[$];
     protected bit slot_unknown;
 
+    `include "pg_model_repair.svh"
+
     function new(int cores, int units, int registers, logic [191:0] ops);
       bit use_default;
       num_cores = cores;
@@ -742,6 +744,11 @@ package pg_model_pkg;
           strobes = 4'b0001 << lane;
         end
       endcase
+      if (!write_allowed(FW_LSU, core, st.addr)) begin
+        firewall_refuse(core, st.addr);
+        bus_error_count[core]++;
+        return;
+      end
       if (st.addr < DTCM_BYTES) begin
         for (int index = 0; index < 4; index++)
           if (strobes[index]) dtcm[core][st.addr[15:2]][8*index+:8] = data[8*index+:8];

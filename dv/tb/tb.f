@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/model
 +incdir+dv/tb
 +incdir+dv/tests
 dv/model/pg_isa_pkg.sv

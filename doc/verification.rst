@@ -10,7 +10,7 @@ The model executes each core bundle by bundle with the semantics of :doc:`isa`: 
 
 For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
 
-The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. A test that expects a task to move sets REMAP in the model itself. Access rights, interrupts, the self-test pattern generator and MISR, and the coordinator's repair decisions are not in the model yet. The SECDED encoder is in the testbench package.
+The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. Interrupts and the self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
 
 Invariants
 ----------

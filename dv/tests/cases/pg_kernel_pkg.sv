@@ -48,8 +48,8 @@ package pg_kernel_pkg;
       ops.push_back(op);
     endfunction
 
-    function int add_pointer(int register, bit [31:0] base, int step, int time_offset, int unit);
-      pointer_reg.push_back(register);
+    function int add_pointer(int pointer_register, bit [31:0] base, int step, int time_offset, int unit);
+      pointer_reg.push_back(pointer_register);
       pointer_base.push_back(base);
       pointer_step.push_back(step);
       pointer_time.push_back(time_offset);

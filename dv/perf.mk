@@ -1,0 +1,50 @@
+# kernel performance under single operator faults, and the boot repair time
+
+PERF_DIR := $(or $(BUILD),build)/perf
+PERF_KERNELS := fir16 fir32 fft dct
+PERF_MODES := engine delay
+PERF_RUNS := $(foreach kernel,$(PERF_KERNELS),$(foreach mode,$(PERF_MODES),$(kernel)-$(mode)))
+PERF_TABLE := $(PERF_DIR)/kernels.txt
+
+.PHONY: perf boot-repair-cycles
+
+# a run writes its rows and pass or fail, and never stops make, so that the table shows every case
+$(PERF_DIR)/%.result: dv-force
+	@mkdir -p $(@D)
+	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),1,$(DV_DEFINES_default) \
+	  +TEST=kernel_perf +SEED=1 +KERNEL=$(word 1,$(subst -, ,$*)) +PERF_MODE=$(word 2,$(subst -, ,$*)) \
+	  +PERF_OUT=$(PERF_DIR)/$*.tsv) > $(PERF_DIR)/$*.log 2>&1; then echo pass > $@; else echo fail > $@; fi
+	@test -s $(PERF_DIR)/$*.tsv || echo "$(subst -,	,$*)	-	-	-	-	-	-	-	-	not run, see $(PERF_DIR)/$*.log" \
+	  > $(PERF_DIR)/$*.tsv
+	@echo "perf $*: $$(cat $@)"
+
+# one row per kernel and faulty operator: after engine repair (REPAIR_CFG.REBIND, reroute and
+# split), target at most 15% added cycles and no fallback cycle on an unmarked bundle, and the
+# delay-only router without rebinding beside it
+$(PERF_TABLE): $(addprefix $(PERF_DIR)/,$(addsuffix .result,$(PERF_RUNS)))
+	@{ printf '%-6s %-12s %10s %8s %7s %9s %7s %8s %7s  %s\n' kernel fault fault-free engine added unmarked marked \
+	    delay added verdict; \
+	  for kernel in $(PERF_KERNELS); do \
+	    awk -F '\t' 'FNR == NR { cycles[$$3] = $$4; added[$$3] = $$6; next } \
+	      { printf "%-6s %-12s %10s %8s %7s %9s %7s %8s %7s  %s\n", $$1, $$3, $$5, $$4, \
+	        ($$6 == "-" ? "-" : $$6 "%"), $$8, $$10, ($$3 in cycles ? cycles[$$3] : "-"), \
+	        (($$3 in added) && added[$$3] != "-" ? added[$$3] "%" : "-"), $$11 }' \
+	      $(PERF_DIR)/$$kernel-delay.tsv $(PERF_DIR)/$$kernel-engine.tsv; \
+	  done; } > $@
+
+perf: $(PERF_TABLE)
+	@cat $<
+	@failed=$$(grep -l fail $(addprefix $(PERF_DIR)/,$(addsuffix .result,$(PERF_RUNS))) | wc -l); \
+	missed=$$(grep -c -E 'missed|not run|unmarked' $< || true); \
+	echo "perf: $$failed of $(words $(PERF_RUNS)) runs failed a check, $$missed rows missed a target or did not run, table $<"; \
+	[ $$failed -eq 0 ] && [ $$missed -eq 0 ]
+
+# full boot repair of one operator fault per core, from reset release, at the default and the
+# maximal build (the eight-core figure)
+BOOT_REPAIR_RESULTS := $(DV_BUILD)/sim/default/boot_one_fault_each.result $(DV_BUILD)/sim/maximal/boot_one_fault_each.result
+
+boot-repair-cycles: $(BOOT_REPAIR_RESULTS)
+	@for result in $(BOOT_REPAIR_RESULTS); do \
+	  echo "$$(basename $$(dirname $$result)): $$(cat $$result), $$(grep -h 'boot repair cycles' $${result%.result}.log || echo 'no figure, see the log')"; \
+	done
+	@! grep -q fail $(BOOT_REPAIR_RESULTS)

@@ -21,6 +21,7 @@
   `include "test_fault_common.svh"
   `include "test_fault_random.svh"
   `include "test_fault_directed.svh"
+  `include "test_kernel_run.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -77,6 +78,10 @@
   `PG_TEST(router_empty_map)
   `PG_TEST(router_two_faults)
   `PG_TEST(router_reroute)
+  `PG_TEST(kernel_fir16)
+  `PG_TEST(kernel_fir32)
+  `PG_TEST(kernel_fft)
+  `PG_TEST(kernel_dct)
 
   task automatic run_test(string name);
     #1;

@@ -84,7 +84,7 @@ Run and bus traffic
 
 A run starts with one read burst of three beats at the target's repair block, which returns FMAP_OP, FMAP_MUX and FMAP_PATH_0 to FMAP_PATH_7. The operator mix is the target's part of UNIT_OPS. The engine then reads the bundles in address order, up to four ahead of the search, and takes each bundle through three preparation cycles (register match against the previous bundles, interlock wait and operand paths, capability of every operation on every unit) and the search. The search runs over registers, one cycle to choose the start node and one per frontier step. A changed bundle is written back as a burst (two beats above four units, one beat otherwise), and then the bundle's mark word is written. Every bundle gets its mark write, in bundle order, and unchanged bundles are not written. Writes go before reads on the engine's port, so the reads of later bundles, the search and the writes of earlier ones overlap.
 
-A bus error answer on any request ends the run. The engine makes no further request, takes the responses still owed, sets ``error`` and pulses ``done``. Bundles and marks already written stay written. ``start`` and ``kat_start`` are ignored while the engine is busy, and a length above PTCM_DEPTH is taken as PTCM_DEPTH.
+A bus error answer on any request ends the run. The engine makes no further request, takes the responses still owed, sets ``error`` and pulses ``done``. Bundles and marks already written stay written. The engine is busy during a run and during the known-answer check. ``start`` and ``kat_start`` are ignored while it is busy, ``start`` wins when both arrive together, and a length above PTCM_DEPTH is taken as PTCM_DEPTH.
 
 Known-answer check
 ~~~~~~~~~~~~~~~~~~

@@ -244,7 +244,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      -
      - below
 
-In the current RTL REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, FW_ADDR, FW_INFO, IRQ_ROUTE, IRQ_PENDING and the REPAIR_k blocks read as zero and ignore writes, IRQ_STATUS bit 6 stays clear, and COORD never shows a master or an election.
+In the current RTL IRQ_ROUTE and IRQ_PENDING read as zero and ignore writes.
 
 Per-core registers, at ``0x400 + 64*k``:
 
@@ -337,7 +337,7 @@ Per-core registers, at ``0x400 + 64*k``:
      - 0
      - [0] uncorrectable seen, [1] bus error seen
 
-State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. The current RTL has no self-test, guard or router, so states 1 to 4 and 10 do not occur.
+State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception.
 
 START is accepted only while the core is halted (STATE bit 5) and is ignored otherwise. It starts the core at ENTRY and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not in a delay slot (:doc:`pipeline`). The bundles already issued complete, and the core then reports halted.
 
@@ -372,7 +372,7 @@ Transfer controller registers, at ``0x800 + 32*k``:
      - 0
      - address of the failing access
 
-Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`. These registers belong to the router, the engine, the self-test unit and the guard, none of which is in the current RTL, so the whole block reads as zero.
+Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`. The block stores the fault map, ROUTER and REBIND_LEN. The counters come from the router, the engine and the self-test unit, and DEFECT[11:8] and REPAIR_STATUS from the coordinator. Where one of these units is not in the current RTL, its fields read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +401,7 @@ Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP
      - DEFECT
      - RO
      - 0
-     - [0] ALU, [1] SHIFT, [2] MAC, [3] MEM class healthy (from the fault map and the mix), [8] DIAG_DONE, [9] KAT_PASS, [10] PORT_PASS, [11] GUARD_PASS
+     - [0] ALU, [1] SHIFT, [2] MAC, [3] MEM class healthy (from the fault map and the mix, read as zero while DIAG_DONE is clear), [8] DIAG_DONE, [9] KAT_PASS, [10] PORT_PASS, [11] GUARD_PASS
    * - 0x44
      - ROUTER
      - RW
@@ -485,9 +485,13 @@ The region firewall checks every crossbar request before arbitration, and the sa
    * - external memory
      - every initiator
 
-A core's load-store port writes nothing in the register block. Core *k*'s repair port works with the rights of whatever started it. A transfer or rebinding started by the host through XFER_k or REPAIR_CTRL has the host's rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
+A core's load-store port writes nothing in the register block. Writes to RO registers and unused offsets of the block are accepted from every other initiator, and they have no effect. Core *k*'s repair port works with the rights of whatever started it. A transfer or rebinding started by the host through XFER_k or REPAIR_CTRL has the host's rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
 
-The current RTL has no firewall and no repair privilege. Every decoded write is taken, and a write to a boot register during boot changes the register. The coordinator ignores CORE_k CTRL.START and HALT while boot runs.
+A write burst is checked once, on its first beat, and is refused as a whole when any of its beats would be refused. A burst into a data TCM is checked against the defect record when any beat reaches offset 0xFF00. A single-beat write into the register block is refused when any word with a set strobe is refused. A register write burst of more than one beat is accepted only inside the fault-map words of one existing core (offsets 0x00 to 0x2F of its REPAIR_k block, which the FMAP rule then governs), and refused anywhere else.
+
+FW_ADDR holds the cluster address of the refused request's first beat. A refused direct register write of the host is logged with ``0x3000_0000`` plus its offset and initiator 16. When several initiators are refused in one cycle, each refusal is counted, and the one with the lowest crossbar port index (the host's direct access before all of them) is logged in FW_ADDR and FW_INFO.
+
+In the current RTL the coordinator does not yet drive the rights. Boot counts as running while STATUS.BUSY is set, every repair port has the local rights and the privilege for its own program TCM during boot and the host's rights outside it, and no repair port is master. The coordinator ignores CORE_k CTRL.START and HALT while boot runs.
 
 Transfer descriptors
 --------------------
@@ -548,8 +552,6 @@ Boot starts in the first cycle after reset release when ``boot_auto`` is high, o
 The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle.
 
 Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer makes its core self-repair failed, and its task is rebound to another core. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. The boot that ends at once on a bad task table is described under Task table above.
-
-The current RTL runs the local phase without self-test, guard and rebinding, checks a task's required classes against the operator mix alone, and has neither election nor global phase. A task whose core fails its class check or its load is marked unassigned at release instead of being rebound.
 
 Interrupts
 ----------
@@ -617,3 +619,5 @@ Where requests meet
      - only the one that follows its own low half is accepted
    * - data TCM accesses
      - as listed in :doc:`memory`
+   * - an initiator that pauses between the beats of a write burst, and other initiators on the same target
+     - the target stays locked to the burst until its last beat, and the others wait. Every initiator of the cluster starts a write burst only with all its beats at hand, so consecutive beats of a burst leave the initiator at most 32 cycles apart

@@ -160,6 +160,7 @@ module pg_cluster #(
   wire [                                3:0] host_req_wstrb;
   wire                                       host_rsp_valid;
   wire [                               31:0] host_rsp_rdata;
+  wire [                                1:0] host_rsp_err;
   wire [                               15:0] win_base;
   wire                                       boot_request;
   wire                                       fetch_request;
@@ -241,6 +242,12 @@ module pg_cluster #(
   wire [NUM_CORES*NUM_UNITS*NUM_UNITS*4-1:0] fmap_path;
   wire [                      NUM_CORES-1:0] router_delay_only;
   wire [                    NUM_CORES*4-1:0] class_healthy;
+  wire [                      NUM_CORES-1:0] fmap_empty;
+  wire                                       remap_write;
+  wire [                                2:0] remap_task;
+  wire [                                2:0] remap_value;
+  wire [                      NUM_CORES-1:0] entry_write;
+  wire [                 NUM_CORES*PC_W-1:0] entry_value;
   wire [                   NUM_CORES*32-1:0] perf_reroutes;
   wire [                   NUM_CORES*32-1:0] perf_fallback;
   wire [                   NUM_CORES*32-1:0] perf_fallback_unmarked;
@@ -252,6 +259,16 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] guard_start;
   wire [                      NUM_CORES-1:0] guard_done;
   wire [                      NUM_CORES-1:0] guard_port_pass;
+  wire [                      NUM_CORES-1:0] engine_start;
+  wire [                    NUM_CORES*3-1:0] engine_target;
+  wire [                   NUM_CORES*11-1:0] engine_length;
+  wire [                      NUM_CORES-1:0] engine_kat_start;
+  wire [                      NUM_CORES-1:0] engine_busy;
+  wire [                      NUM_CORES-1:0] engine_done;
+  wire [                      NUM_CORES-1:0] engine_error;
+  wire [                      NUM_CORES-1:0] engine_progress;
+  wire [                      NUM_CORES-1:0] engine_kat_done;
+  wire [                      NUM_CORES-1:0] engine_kat_pass;
   wire [                   NUM_CORES*32-1:0] engine_marked;
   wire [                   NUM_CORES*32-1:0] engine_cycles;
   wire [                    NUM_CORES*4-1:0] defect_flags;
@@ -264,6 +281,11 @@ module pg_cluster #(
   wire [                               31:0] barrier_limit;
   wire [                               31:0] watchdog_limit;
   wire [                      NUM_PORTS-1:0] fw_refused;
+  wire                                       boot_running;
+  wire [                      NUM_CORES-1:0] rights_local;
+  wire [                      NUM_CORES-1:0] rights_own_ptcm;
+  wire [                      NUM_CORES-1:0] rights_master;
+  wire [                      NUM_CORES-1:0] rights_host;
   wire [                               31:0] fw_address;
   wire [                                4:0] fw_initiator;
 
@@ -426,25 +448,41 @@ module pg_cluster #(
           .m_rsp_last        (client_rsp_last[gk*CLIENTS+CLIENT_XFER])
       );
 
-      // the engine client stays idle until the engines are instantiated
-      assign client_req_valid[gk*CLIENTS+CLIENT_ENGINE] = 1'b0;
-      assign client_req_addr[(gk*CLIENTS+CLIENT_ENGINE)*AW+:AW] = {AW{1'b0}};
-      assign client_req_write[gk*CLIENTS+CLIENT_ENGINE] = 1'b0;
-      assign client_req_len[(gk*CLIENTS+CLIENT_ENGINE)*LW+:LW] = {LW{1'b0}};
-      assign client_req_last[gk*CLIENTS+CLIENT_ENGINE] = 1'b1;
-      assign client_req_wdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW] = {DW{1'b0}};
-      assign client_req_wstrb[(gk*CLIENTS+CLIENT_ENGINE)*SW+:SW] = {SW{1'b0}};
-      assign client_rsp_ready[gk*CLIENTS+CLIENT_ENGINE] = 1'b1;
-      assign engine_marked[gk*32+:32] = 32'd0;
-      assign engine_cycles[gk*32+:32] = 32'd0;
-
-      wire unused_engine_client = ^{
-        client_req_ready[gk*CLIENTS+CLIENT_ENGINE],
-        client_rsp_valid[gk*CLIENTS+CLIENT_ENGINE],
-        client_rsp_rdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW],
-        client_rsp_err[(gk*CLIENTS+CLIENT_ENGINE)*2+:2],
-        client_rsp_last[gk*CLIENTS+CLIENT_ENGINE]
-      };
+      pg_engine #(
+          .CORE_ID  (gk),
+          .NUM_CORES(NUM_CORES),
+          .NUM_UNITS(NUM_UNITS),
+          .NUM_REGS (NUM_REGS),
+          .UNIT_OPS (OPS)
+      ) u_engine (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .start      (engine_start[gk]),
+          .target     (engine_target[gk*3+:3]),
+          .length     (engine_length[gk*11+:11]),
+          .busy       (engine_busy[gk]),
+          .done       (engine_done[gk]),
+          .error      (engine_error[gk]),
+          .progress   (engine_progress[gk]),
+          .marked     (engine_marked[gk*32+:32]),
+          .cycles     (engine_cycles[gk*32+:32]),
+          .kat_start  (engine_kat_start[gk]),
+          .kat_done   (engine_kat_done[gk]),
+          .kat_pass   (engine_kat_pass[gk]),
+          .m_req_valid(client_req_valid[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_ready(client_req_ready[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_addr (client_req_addr[(gk*CLIENTS+CLIENT_ENGINE)*AW+:AW]),
+          .m_req_write(client_req_write[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_len  (client_req_len[(gk*CLIENTS+CLIENT_ENGINE)*LW+:LW]),
+          .m_req_last (client_req_last[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_wdata(client_req_wdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW]),
+          .m_req_wstrb(client_req_wstrb[(gk*CLIENTS+CLIENT_ENGINE)*SW+:SW]),
+          .m_rsp_valid(client_rsp_valid[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_rsp_ready(client_rsp_ready[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_rsp_rdata(client_rsp_rdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW]),
+          .m_rsp_err  (client_rsp_err[(gk*CLIENTS+CLIENT_ENGINE)*2+:2]),
+          .m_rsp_last (client_rsp_last[gk*CLIENTS+CLIENT_ENGINE])
+      );
 
       pg_repair_port #(
           .NUM_CLIENTS(CLIENTS)
@@ -495,38 +533,47 @@ module pg_cluster #(
   pg_xbar #(
       .NUM_CORES(NUM_CORES)
   ) u_xbar (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .remap_core  (remap_core),
-      .remap_tasks (num_tasks),
-      .s_req_valid (init_req_valid),
-      .s_req_ready (init_req_ready),
-      .s_req_addr  (init_req_addr),
-      .s_req_write (init_req_write),
-      .s_req_len   (init_req_len),
-      .s_req_last  (init_req_last),
-      .s_req_wdata (init_req_wdata),
-      .s_req_wstrb (init_req_wstrb),
-      .s_rsp_valid (init_rsp_valid),
-      .s_rsp_ready (init_rsp_ready),
-      .s_rsp_rdata (init_rsp_rdata),
-      .s_rsp_err   (init_rsp_err),
-      .s_rsp_last  (init_rsp_last),
-      .m_req_valid (tgt_req_valid),
-      .m_req_ready (tgt_req_ready),
-      .m_req_addr  (tgt_req_addr),
-      .m_req_write (tgt_req_write),
-      .m_req_len   (tgt_req_len),
-      .m_req_last  (tgt_req_last),
-      .m_req_wdata (tgt_req_wdata),
-      .m_req_wstrb (tgt_req_wstrb),
-      .m_rsp_valid (tgt_rsp_valid),
-      .m_rsp_ready (tgt_rsp_ready),
-      .m_rsp_rdata (tgt_rsp_rdata),
-      .m_rsp_err   (tgt_rsp_err),
-      .m_rsp_last  (tgt_rsp_last),
-      .m_req_id    (tgt_req_id),
-      .m_axi_rsp_id(axi_rsp_id)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .remap_core     (remap_core),
+      .remap_tasks    (num_tasks),
+      .boot_running   (boot_running),
+      .core_halted    (core_halted),
+      .rights_local   (rights_local),
+      .rights_own_ptcm(rights_own_ptcm),
+      .rights_master  (rights_master),
+      .rights_host    (rights_host),
+      .fw_refused     (fw_refused),
+      .fw_address     (fw_address),
+      .fw_initiator   (fw_initiator),
+      .s_req_valid    (init_req_valid),
+      .s_req_ready    (init_req_ready),
+      .s_req_addr     (init_req_addr),
+      .s_req_write    (init_req_write),
+      .s_req_len      (init_req_len),
+      .s_req_last     (init_req_last),
+      .s_req_wdata    (init_req_wdata),
+      .s_req_wstrb    (init_req_wstrb),
+      .s_rsp_valid    (init_rsp_valid),
+      .s_rsp_ready    (init_rsp_ready),
+      .s_rsp_rdata    (init_rsp_rdata),
+      .s_rsp_err      (init_rsp_err),
+      .s_rsp_last     (init_rsp_last),
+      .m_req_valid    (tgt_req_valid),
+      .m_req_ready    (tgt_req_ready),
+      .m_req_addr     (tgt_req_addr),
+      .m_req_write    (tgt_req_write),
+      .m_req_len      (tgt_req_len),
+      .m_req_last     (tgt_req_last),
+      .m_req_wdata    (tgt_req_wdata),
+      .m_req_wstrb    (tgt_req_wstrb),
+      .m_rsp_valid    (tgt_rsp_valid),
+      .m_rsp_ready    (tgt_rsp_ready),
+      .m_rsp_rdata    (tgt_rsp_rdata),
+      .m_rsp_err      (tgt_rsp_err),
+      .m_rsp_last     (tgt_rsp_last),
+      .m_req_id       (tgt_req_id),
+      .m_axi_rsp_id   (axi_rsp_id)
   );
 
   pg_axi_mgr u_axi_mgr (
@@ -623,6 +670,7 @@ module pg_cluster #(
       .host_req_wstrb (host_req_wstrb),
       .host_rsp_valid (host_rsp_valid),
       .host_rsp_rdata (host_rsp_rdata),
+      .host_rsp_err   (host_rsp_err),
       .m_req_valid    (init_req_valid[PORT_HOST]),
       .m_req_ready    (init_req_ready[PORT_HOST]),
       .m_req_addr     (init_req_addr[PORT_HOST*AW+:AW]),
@@ -655,6 +703,7 @@ module pg_cluster #(
       .host_req_wstrb        (host_req_wstrb),
       .host_rsp_valid        (host_rsp_valid),
       .host_rsp_rdata        (host_rsp_rdata),
+      .host_rsp_err          (host_rsp_err),
       .s_req_valid           (tgt_req_valid[PORT_REGS]),
       .s_req_ready           (tgt_req_ready[PORT_REGS]),
       .s_req_addr            (tgt_req_addr[PORT_REGS*AW+:AW]),
@@ -726,6 +775,12 @@ module pg_cluster #(
       .fmap_path             (fmap_path),
       .router_delay_only     (router_delay_only),
       .class_healthy         (class_healthy),
+      .fmap_empty            (fmap_empty),
+      .remap_write           (remap_write),
+      .remap_task            (remap_task),
+      .remap_value           (remap_value),
+      .entry_write           (entry_write),
+      .entry_value           (entry_value),
       .perf_reroutes         (perf_reroutes),
       .perf_fallback         (perf_fallback),
       .perf_fallback_unmarked(perf_fallback_unmarked),
@@ -741,6 +796,7 @@ module pg_cluster #(
       .repair_cfg            (repair_cfg),
       .barrier_limit         (barrier_limit),
       .watchdog_limit        (watchdog_limit),
+      .boot_running          (boot_running),
       .fw_refused            (fw_refused),
       .fw_address            (fw_address),
       .fw_initiator          (fw_initiator),
@@ -803,20 +859,46 @@ module pg_cluster #(
       .xfer_direct_destination(xfer_direct_destination),
       .xfer_direct_length     (xfer_direct_length),
       .xfer_event_done        (xfer_event_done),
-      .xfer_event_error       (xfer_event_error)
+      .xfer_event_error       (xfer_event_error),
+      .selftest_start         (selftest_start),
+      .guard_start            (guard_start),
+      .selftest_done          (selftest_done),
+      .diag_done              (diag_done),
+      .guard_done             (guard_done),
+      .guard_port_pass        (guard_port_pass),
+      .engine_start           (engine_start),
+      .engine_target          (engine_target),
+      .engine_length          (engine_length),
+      .engine_kat_start       (engine_kat_start),
+      .engine_busy            (engine_busy),
+      .engine_done            (engine_done),
+      .engine_error           (engine_error),
+      .engine_progress        (engine_progress),
+      .engine_kat_done        (engine_kat_done),
+      .engine_kat_pass        (engine_kat_pass),
+      .repair_progress        (repair_progress),
+      .repair_cfg             (repair_cfg),
+      .barrier_limit          (barrier_limit),
+      .watchdog_limit         (watchdog_limit),
+      .class_healthy          (class_healthy),
+      .fmap_empty             (fmap_empty),
+      .key_done               (key_done),
+      .repair_ctrl_selftest   (repair_ctrl_selftest),
+      .repair_ctrl_rebind     (repair_ctrl_rebind),
+      .rebind_length          (rebind_length),
+      .defect_flags           (defect_flags),
+      .repair_status          (repair_status),
+      .remap_write            (remap_write),
+      .remap_task             (remap_task),
+      .remap_value            (remap_value),
+      .entry_write            (entry_write),
+      .entry_value            (entry_value),
+      .boot_running           (boot_running),
+      .rights_local           (rights_local),
+      .rights_own_ptcm        (rights_own_ptcm),
+      .rights_master          (rights_master),
+      .rights_host            (rights_host)
   );
-
-  // Coordinator side of the repair hardware, held idle until the coordinator
-  // drives its repair ports: no self-test or guard start, clear DEFECT flags.
-  assign selftest_start = {NUM_CORES{1'b0}};
-  assign guard_start    = {NUM_CORES{1'b0}};
-  assign defect_flags   = {(NUM_CORES * 4) {1'b0}};
-  assign repair_status  = {(NUM_CORES * 4) {1'b0}};
-
-  // no firewall yet
-  assign fw_refused   = {NUM_PORTS{1'b0}};
-  assign fw_address   = 32'd0;
-  assign fw_initiator = 5'd0;
 
   // interrupt lines
   pg_sync #(
@@ -857,20 +939,7 @@ module pg_cluster #(
     init_rsp_err[PORT_DEBUG*2+:2],
     init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
-    class_healthy,
-    selftest_busy,
-    selftest_done,
-    diag_done,
-    guard_done,
-    guard_port_pass,
-    key_done,
-    repair_ctrl_selftest,
-    repair_ctrl_rebind,
-    rebind_length,
-    repair_cfg,
-    barrier_limit,
-    watchdog_limit,
-    repair_progress
+    selftest_busy
   };
 
 endmodule

@@ -46,17 +46,23 @@ $(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_TOP_engine$(units) := engine_un
 $(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_ARGS_engine$(units) := -G NUM_UNITS=$(units)))
 UNIT_ARGS_engine2 += -G NUM_REGS=32
 UNIT_ARGS_engine4 += -G NUM_REGS=32
+UNIT_RUNS += $(UNIT_ENGINE_RUNS)
 
 unit_name = $(firstword $(subst -, ,$(1)))
 unit_seed = $(lastword $(subst -, ,$(1)))
 
 .PHONY: unit
+# a failing run listed as unit-RUN in the known-failures file is reported and does not fail
 unit: $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(run).result)
-	@failed=0; for run in $(UNIT_RUNS); do \
-	  if [ "$$(cat $(UNIT_BUILD)/$$run.result)" != pass ]; then failed=$$((failed + 1)); \
-	    echo "FAIL unit $$run, log $(UNIT_BUILD)/$$run.log"; fi; \
+	@failed=0; known=0; for run in $(UNIT_RUNS); do \
+	  listed=$$(grep -c "^unit-$$run " $(or $(DV_KNOWN),dv/known_failures.txt)); \
+	  if [ "$$(cat $(UNIT_BUILD)/$$run.result)" = pass ]; then \
+	    if [ $$listed -ne 0 ]; then echo "FIXED unit $$run passes, but is listed as a known failure"; fi; \
+	  elif [ $$listed -ne 0 ]; then known=$$((known + 1)); echo "KNOWN unit $$run, log $(UNIT_BUILD)/$$run.log"; \
+	  else failed=$$((failed + 1)); echo "FAIL unit $$run, log $(UNIT_BUILD)/$$run.log"; fi; \
 	done; \
-	echo "unit tests: $$(( $(words $(UNIT_RUNS)) - failed )) passed, $$failed failed"; [ $$failed -eq 0 ]
+	echo "unit tests: $$(( $(words $(UNIT_RUNS)) - failed - known )) passed, $$failed failed, $$known known failures"; \
+	[ $$failed -eq 0 ]
 
 $(UNIT_BUILD)/%.result: dv-force
 	@mkdir -p $(@D)

@@ -407,7 +407,7 @@ Formal properties
 
 ``make formal`` proves the router's properties on ``pg_router`` alone at two, three and four units with SymbiYosys (``dv/formal``, one run per unit count and property group, outside CI). The environment ``pg_router_formal`` drives every input freely under decode's contract:
 
-* every presented operation has at least one capable unit, memory operations sit in the load-store slots and are capable only on load-store units, and no two operations write one accumulator,
+* every presented operation has at least one capable unit, memory operations sit in the load-store slots and are capable only on load-store units, two stores (or two loads) of a bundle have the same capability because they read the same operands, and no two operations write one accumulator,
 * a bundle keeps its fields while it is in ID, and once its interlocks are met its forwarding candidates age by one step per advancing cycle (result path to write-back path, write-back path to the register file) and ``interlock`` stays low,
 * ``interlock`` is high in a first issue cycle in which an operation would write a register on its own unit behind that unit's load,
 * the fault map and ROUTER.DELAY_ONLY are constant, and reset is applied in the first cycle.
@@ -431,7 +431,7 @@ Formal properties
      - proved
    * - ``exchange``
      - two stores that issue in one cycle are on units in slot order
-     - fails
+     - proved
    * - ``accumulator``
      - an accumulator write issues only when every other operation of the bundle that reads that accumulator has issued or issues in the same cycle
      - proved
@@ -448,7 +448,7 @@ Formal properties
      - a later issue cycle, a rerouted operation, a forwarding wait, a delayed store and a bundle of two or more counted cycles are each reached
      - reached
 
-The ``exchange`` counterexample is the same at every size: both load-store slots hold stores, and the first store has no static capability on its own unit (a faulty read-port mux, for example). The first issue cycle delays it and, for slot order, the second store. In the later cycle each delayed operation takes the lowest-numbered capable free unit, as :doc:`repair` specifies, so the first store lands on the second load-store unit and the second store on the first. The rule of the later issue cycles needs an exception for stores.
+Without the rule that two stores have the same capability, ``exchange`` fails at every size: with the first store capable only on the second load-store unit and the second store on both, the later issue cycle places each on the lowest-numbered capable free unit and exchanges them. Decode cannot present such a bundle, because a store needs both read-port muxes of its unit whatever its slot.
 
 The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_full`` to ``capability_u8_full``). All nine pass.
 

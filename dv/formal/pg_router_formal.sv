@@ -188,6 +188,12 @@ module pg_router_formal #(
           slot_acc_read_index[s*2+:2] != slot_acc_write_index[s*2+:2])
         contract = 1'b0;
       if (slot_store[s] && (slot_register_write[s] || slot_acc_write[s])) contract = 1'b0;
+      // every store reads both operands and every load operand A only, so two stores, or two
+      // loads, have the same capability
+      for (int t = 0; t < NU; t++)
+      if ((slot_store[s] && slot_store[t] || slot_load[s] && slot_load[t]) &&
+          static_capable[s*NU+:NU] != static_capable[t*NU+:NU])
+        contract = 1'b0;
       for (int t = 0; t < NU; t++)
       if (s != t && slot_acc_write[s] && slot_acc_write[t] &&
             slot_acc_write_index[s*2+:2] == slot_acc_write_index[t*2+:2])

@@ -436,7 +436,7 @@ Formal properties
      - an accumulator write issues only when every other operation of the bundle that reads that accumulator has issued or issues in the same cycle
      - proved
    * - ``bound``
-     - counted from the first advancing cycle with the interlocks met, a bundle leaves ID within ``2*NUM_UNITS + 1`` advancing cycles
+     - counted from the first advancing cycle with the interlocks met, a bundle leaves ID within ``2*NUM_UNITS + 1`` advancing cycles. This is tighter than the bound of :doc:`repair` (three forwarding waits, then ``2*NUM_UNITS`` cycles after the first issue cycle), because the environment lets every candidate reach the register file within two waits
      - proved
    * - ``empty``
      - with no faulty path and every operation capable on its own unit, the bundle issues on its own units in its first counted cycle
@@ -452,7 +452,7 @@ Without the rule that two stores have the same capability, ``exchange`` fails at
 
 The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_full`` to ``capability_u8_full``). All nine pass.
 
-Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which runs in every top-level simulation.
+Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which is bound to every core's router in every top-level simulation. The router tests of ``dv/tests/review_tests.txt`` and ``random1`` and ``random2`` at the default build, ``random1`` at the four builds and ``random2`` at the maximal build ran with it without a failure.
 
 Mutants
 -------

@@ -354,7 +354,9 @@ module pg_engine #(
 
   wire [`PG_BUS_AW-1:0] window = `PG_ADDR_PTCM_BASE + {9'd0, target_reg, 20'd0};
   wire request_free = !req_valid_reg || m_req_ready;
-  wire request_open = step_enable && request_free && tag_ready && !discard;
+  // a write burst whose first beat went out is finished even after an error, so the target is not left locked
+  wire burst_open = TWO_BEATS && (write_beat_reg == 2'd1);
+  wire request_open = step_enable && request_free && tag_ready && (!discard || burst_open);
 
   // writes go first, so the output drains while reads run ahead
   wire want_fmap = (mode_reg == MODE_FMAP) && !fmap_sent_reg;
@@ -373,7 +375,7 @@ module pg_engine #(
 
   assign tag_push = issue_burst_end;
   assign tag_data = issue_fmap ? TAG_FMAP : issue_read ? TAG_READ : TAG_WRITE;
-  assign out_pop  = issue_mark || ((discard || kat_mode) && out_valid);
+  assign out_pop  = issue_mark || ((discard || kat_mode) && out_valid && !burst_open);
 
   wire [`PG_PC_W-1:0] mark_lane = {{(`PG_PC_W - 2) {1'b0}}, out_index[1:0]};
   // padded past two beats, so the pad is never empty

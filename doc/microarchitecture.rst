@@ -153,7 +153,7 @@ A lane is never both capturing and executing in one cycle, because a delayed ope
 Router ports
 ~~~~~~~~~~~~
 
-``pg_router`` makes the issue decision of the bundle in ID and keeps the split state, so a whole bundle's life can be checked at its ports. Decode feeds it the bundle's operation classes, the static capability registered from IF2, the forwarding candidates of :doc:`pipeline` and the fault map's path bits. Its outputs are zero in a cycle without ``advance``. Every slot that ``bundle_valid`` presents must have at least one capable unit, because decode takes unrepairable bundles away before they reach the router.
+``pg_router`` makes the issue decision of the bundle in ID and keeps the split state, so a whole bundle's life can be checked at its ports. Decode feeds it the bundle's operation classes, the static capability registered from IF2, the forwarding candidates of :doc:`pipeline` and the fault map's path bits. Its decision outputs, all but ``slot_pending`` and ``split``, are zero in a cycle without ``advance``. Every slot that ``bundle_valid`` presents must have at least one capable unit, because decode takes unrepairable bundles away before they reach the router.
 
 .. list-table::
    :header-rows: 1

@@ -260,6 +260,16 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] guard_done;
   wire [                      NUM_CORES-1:0] guard_port_pass;
   wire [                   NUM_CORES*32-1:0] engine_marked;
+  wire [                      NUM_CORES-1:0] engine_start;
+  wire [                    NUM_CORES*3-1:0] engine_target;
+  wire [                   NUM_CORES*11-1:0] engine_length;
+  wire [                      NUM_CORES-1:0] engine_kat_start;
+  wire [                      NUM_CORES-1:0] engine_busy;
+  wire [                      NUM_CORES-1:0] engine_done;
+  wire [                      NUM_CORES-1:0] engine_error;
+  wire [                      NUM_CORES-1:0] engine_progress;
+  wire [                      NUM_CORES-1:0] engine_kat_done;
+  wire [                      NUM_CORES-1:0] engine_kat_pass;
   wire [                   NUM_CORES*32-1:0] engine_cycles;
   wire [                    NUM_CORES*4-1:0] defect_flags;
   wire [                    NUM_CORES*4-1:0] repair_status;
@@ -438,25 +448,41 @@ module pg_cluster #(
           .m_rsp_last        (client_rsp_last[gk*CLIENTS+CLIENT_XFER])
       );
 
-      // the engine client stays idle until the engines are instantiated
-      assign client_req_valid[gk*CLIENTS+CLIENT_ENGINE] = 1'b0;
-      assign client_req_addr[(gk*CLIENTS+CLIENT_ENGINE)*AW+:AW] = {AW{1'b0}};
-      assign client_req_write[gk*CLIENTS+CLIENT_ENGINE] = 1'b0;
-      assign client_req_len[(gk*CLIENTS+CLIENT_ENGINE)*LW+:LW] = {LW{1'b0}};
-      assign client_req_last[gk*CLIENTS+CLIENT_ENGINE] = 1'b1;
-      assign client_req_wdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW] = {DW{1'b0}};
-      assign client_req_wstrb[(gk*CLIENTS+CLIENT_ENGINE)*SW+:SW] = {SW{1'b0}};
-      assign client_rsp_ready[gk*CLIENTS+CLIENT_ENGINE] = 1'b1;
-      assign engine_marked[gk*32+:32] = 32'd0;
-      assign engine_cycles[gk*32+:32] = 32'd0;
-
-      wire unused_engine_client = ^{
-        client_req_ready[gk*CLIENTS+CLIENT_ENGINE],
-        client_rsp_valid[gk*CLIENTS+CLIENT_ENGINE],
-        client_rsp_rdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW],
-        client_rsp_err[(gk*CLIENTS+CLIENT_ENGINE)*2+:2],
-        client_rsp_last[gk*CLIENTS+CLIENT_ENGINE]
-      };
+      pg_engine #(
+          .CORE_ID  (gk),
+          .NUM_CORES(NUM_CORES),
+          .NUM_UNITS(NUM_UNITS),
+          .NUM_REGS (NUM_REGS),
+          .UNIT_OPS (OPS)
+      ) u_engine (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .start      (engine_start[gk]),
+          .target     (engine_target[gk*3+:3]),
+          .length     (engine_length[gk*11+:11]),
+          .busy       (engine_busy[gk]),
+          .done       (engine_done[gk]),
+          .error      (engine_error[gk]),
+          .progress   (engine_progress[gk]),
+          .marked     (engine_marked[gk*32+:32]),
+          .cycles     (engine_cycles[gk*32+:32]),
+          .kat_start  (engine_kat_start[gk]),
+          .kat_done   (engine_kat_done[gk]),
+          .kat_pass   (engine_kat_pass[gk]),
+          .m_req_valid(client_req_valid[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_ready(client_req_ready[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_addr (client_req_addr[(gk*CLIENTS+CLIENT_ENGINE)*AW+:AW]),
+          .m_req_write(client_req_write[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_len  (client_req_len[(gk*CLIENTS+CLIENT_ENGINE)*LW+:LW]),
+          .m_req_last (client_req_last[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_req_wdata(client_req_wdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW]),
+          .m_req_wstrb(client_req_wstrb[(gk*CLIENTS+CLIENT_ENGINE)*SW+:SW]),
+          .m_rsp_valid(client_rsp_valid[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_rsp_ready(client_rsp_ready[gk*CLIENTS+CLIENT_ENGINE]),
+          .m_rsp_rdata(client_rsp_rdata[(gk*CLIENTS+CLIENT_ENGINE)*DW+:DW]),
+          .m_rsp_err  (client_rsp_err[(gk*CLIENTS+CLIENT_ENGINE)*2+:2]),
+          .m_rsp_last (client_rsp_last[gk*CLIENTS+CLIENT_ENGINE])
+      );
 
       pg_repair_port #(
           .NUM_CLIENTS(CLIENTS)
@@ -833,29 +859,46 @@ module pg_cluster #(
       .xfer_direct_destination(xfer_direct_destination),
       .xfer_direct_length     (xfer_direct_length),
       .xfer_event_done        (xfer_event_done),
-      .xfer_event_error       (xfer_event_error)
+      .xfer_event_error       (xfer_event_error),
+      .selftest_start         (selftest_start),
+      .guard_start            (guard_start),
+      .selftest_done          (selftest_done),
+      .diag_done              (diag_done),
+      .guard_done             (guard_done),
+      .guard_port_pass        (guard_port_pass),
+      .engine_start           (engine_start),
+      .engine_target          (engine_target),
+      .engine_length          (engine_length),
+      .engine_kat_start       (engine_kat_start),
+      .engine_busy            (engine_busy),
+      .engine_done            (engine_done),
+      .engine_error           (engine_error),
+      .engine_progress        (engine_progress),
+      .engine_kat_done        (engine_kat_done),
+      .engine_kat_pass        (engine_kat_pass),
+      .repair_progress        (repair_progress),
+      .repair_cfg             (repair_cfg),
+      .barrier_limit          (barrier_limit),
+      .watchdog_limit         (watchdog_limit),
+      .class_healthy          (class_healthy),
+      .fmap_empty             (fmap_empty),
+      .key_done               (key_done),
+      .repair_ctrl_selftest   (repair_ctrl_selftest),
+      .repair_ctrl_rebind     (repair_ctrl_rebind),
+      .rebind_length          (rebind_length),
+      .defect_flags           (defect_flags),
+      .repair_status          (repair_status),
+      .remap_write            (remap_write),
+      .remap_task             (remap_task),
+      .remap_value            (remap_value),
+      .entry_write            (entry_write),
+      .entry_value            (entry_value),
+      .boot_running           (boot_running),
+      .rights_local           (rights_local),
+      .rights_own_ptcm        (rights_own_ptcm),
+      .rights_master          (rights_master),
+      .rights_host            (rights_host)
   );
-
-  // Coordinator side of the repair hardware, held idle until the coordinator
-  // drives its repair ports: no self-test or guard start, clear DEFECT flags.
-  assign selftest_start  = {NUM_CORES{1'b0}};
-  assign guard_start     = {NUM_CORES{1'b0}};
-  assign defect_flags    = {(NUM_CORES * 4) {1'b0}};
-  assign remap_write     = 1'b0;
-  assign remap_task      = 3'd0;
-  assign remap_value     = 3'd0;
-  assign entry_write     = {NUM_CORES{1'b0}};
-  assign entry_value     = {(NUM_CORES * PC_W) {1'b0}};
-  assign repair_status   = {(NUM_CORES * 4) {1'b0}};
-
-  // Firewall context from the present coordinator: boot runs while it is
-  // busy, a repair port owns its FMAP words and program TCM during boot and
-  // carries the host's rights outside it. No master is elected.
-  assign boot_running    = boot_busy;
-  assign rights_local    = {NUM_CORES{boot_busy}};
-  assign rights_own_ptcm = {NUM_CORES{boot_busy}};
-  assign rights_master   = {NUM_CORES{1'b0}};
-  assign rights_host     = {NUM_CORES{!boot_busy}};
 
   // interrupt lines
   pg_sync #(
@@ -896,21 +939,8 @@ module pg_cluster #(
     init_rsp_err[PORT_DEBUG*2+:2],
     init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
-    class_healthy,
-    fmap_empty,
     selftest_busy,
-    selftest_done,
-    diag_done,
-    guard_done,
-    guard_port_pass,
-    key_done,
-    repair_ctrl_selftest,
-    repair_ctrl_rebind,
-    rebind_length,
-    repair_cfg,
-    barrier_limit,
-    watchdog_limit,
-    repair_progress
+    engine_busy
   };
 
 endmodule

@@ -372,7 +372,7 @@ Transfer controller registers, at ``0x800 + 32*k``:
      - 0
      - address of the failing access
 
-Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`. The block stores the fault map, ROUTER and REBIND_LEN. The counters come from the router, the engine and the self-test unit, and DEFECT[11:8] and REPAIR_STATUS from the coordinator. Where one of these units is not in the current RTL, its fields read as zero.
+Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c are specified in :doc:`fault_model`, and the DEFECT flags are set by the boot steps of :doc:`repair`. The block stores the fault map, ROUTER and REBIND_LEN. The counters come from the router, the engine and the self-test unit, and DEFECT[11:8] and REPAIR_STATUS from the coordinator.
 
 .. list-table::
    :header-rows: 1
@@ -490,8 +490,6 @@ A core's load-store port writes nothing in the register block. Writes to RO regi
 A write burst is checked once, on its first beat, and is refused as a whole when any of its beats would be refused. A burst into a data TCM is checked against the defect record when any beat reaches offset 0xFF00. A single-beat write into the register block is refused when any word with a set strobe is refused. A register write burst of more than one beat is accepted only inside the fault-map words of one existing core (offsets 0x00 to 0x2F of its REPAIR_k block, which the FMAP rule then governs), and refused anywhere else.
 
 FW_ADDR holds the cluster address of the refused request's first beat. A refused direct register write of the host is logged with ``0x3000_0000`` plus its offset and initiator 16. When several initiators are refused in one cycle, each refusal is counted, and the one with the lowest crossbar port index (the host's direct access before all of them) is logged in FW_ADDR and FW_INFO.
-
-In the current RTL the coordinator does not yet drive the rights. Boot counts as running while STATUS.BUSY is set, every repair port has the local rights and the privilege for its own program TCM during boot and the host's rights outside it, and no repair port is master. The coordinator ignores CORE_k CTRL.START and HALT while boot runs.
 
 Transfer descriptors
 --------------------

@@ -259,7 +259,6 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] guard_start;
   wire [                      NUM_CORES-1:0] guard_done;
   wire [                      NUM_CORES-1:0] guard_port_pass;
-  wire [                   NUM_CORES*32-1:0] engine_marked;
   wire [                      NUM_CORES-1:0] engine_start;
   wire [                    NUM_CORES*3-1:0] engine_target;
   wire [                   NUM_CORES*11-1:0] engine_length;
@@ -270,6 +269,7 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] engine_progress;
   wire [                      NUM_CORES-1:0] engine_kat_done;
   wire [                      NUM_CORES-1:0] engine_kat_pass;
+  wire [                   NUM_CORES*32-1:0] engine_marked;
   wire [                   NUM_CORES*32-1:0] engine_cycles;
   wire [                    NUM_CORES*4-1:0] defect_flags;
   wire [                    NUM_CORES*4-1:0] repair_status;
@@ -939,8 +939,7 @@ module pg_cluster #(
     init_rsp_err[PORT_DEBUG*2+:2],
     init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
-    selftest_busy,
-    engine_busy
+    selftest_busy
   };
 
 endmodule

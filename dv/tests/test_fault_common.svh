@@ -77,7 +77,24 @@
     bit [31:0] unmarked;
     for (int core = 0; core < NUM_CORES; core++) begin
       bit empty_map;
+
+      // a test that plants faults without a host-written map checks the diagnosed map itself
+      if (!faults_configured && u_plant.active != 0) continue;
       empty_map = !faults_configured || fault_sets[core].empty();
+
+      // with nothing planted, a boot self-test must leave the map empty
+      if (!faults_configured) begin
+        bit [31:0] word;
+        bit [31:0] marked;
+        reg_read(repair_reg(core, `PG_REP_FMAP_OP), marked);
+        reg_read(repair_reg(core, `PG_REP_FMAP_MUX), word);
+        marked |= word;
+        for (int consumer = 0; consumer < `PG_MAX_UNITS; consumer++) begin
+          reg_read(repair_reg(core, `PG_REP_FMAP_PATH + 4 * consumer), word);
+          marked |= word;
+        end
+        check(marked == 0, $sformatf("core %0d: fault map not empty after a run with no fault planted", core));
+      end
       reg_read(repair_reg(core, `PG_REP_REROUTES), reroutes);
       reg_read(repair_reg(core, `PG_REP_FALLBACK), fallback);
       reg_read(repair_reg(core, `PG_REP_FALLBACK_UNMARKED), unmarked);

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The router and the engine will get theirs when they are built, and the router's properties will then be proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
+The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The rebinding engine has its own testbench as well. The router will get its own when it is built, and its properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
 
 Reference model
 ---------------
@@ -10,7 +10,7 @@ The model executes each core bundle by bundle with the semantics of :doc:`isa`: 
 
 For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
 
-The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. A test that expects a task to move sets REMAP in the model itself. Access rights, interrupts, the self-test pattern generator and MISR, and the coordinator's repair decisions are not in the model yet. The SECDED encoder is in the testbench package.
+The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. Interrupts and the self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
 
 Invariants
 ----------
@@ -28,8 +28,8 @@ Invariants
      - the bound checker ``pg_fault_checker`` (below)
      - runs in every top-level run
    * - Each engine output bundle is a permutation of its input, with every operation present once on a unit that can execute it
-     - a checker that reads the image before and after each engine run: equal multisets of slots, every operation with the static capability on its new unit, marked bundles unchanged, no two stores exchanged
-     - not written yet, because the engine is not built
+     - the engine testbench, which reads the image before and after each engine run: equal multisets of slots, every operation on a unit that can execute it, marked and illegal bundles unchanged, no two stores exchanged
+     - written, and fails against the port-list shell of ``pg_engine``
 
 Scoreboard
 ----------
@@ -99,6 +99,23 @@ Testbench
 At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.
 
 Tests run with assertions on, on fixed seeds, directed and random, with backpressure, error responses and resets under traffic. Two runs (``smoke`` and ``random3``) start from a random initial state and check that every control output is known after reset.
+
+Engine testbench
+----------------
+
+``dv/unit/engine`` runs ``pg_engine`` alone, built once per unit count from 2 to 8 (runs ``engine2-1`` to ``engine8-1``, the 2- and 4-unit builds with 32 registers). Its four target cores have different operator mixes: the default mix, a single shifter and multiplier, every operator on every unit, and alternating shifters and multipliers. A bus model answers for the target core's program TCM window, mark window and FMAP words with the rules of :doc:`interface`, under random request backpressure, response gaps and latencies of 4 to 16 cycles. It fails the run on any access outside those windows, a write beyond the image, a broken strobe or half-bundle rule, a burst that crosses 4 KB, a payload that changes under backpressure and a request to a new target while responses are owed.
+
+Images are random bundles of every class in their legal slots, with NOPs (some with non-zero fields), predicated operations, control operations in slot 0, loads and stores, and about 2% illegal bundles. A fault map holds one fault (an operator, a read-port mux, or a forwarding path that the image uses) or two to five. After each run the checker takes the bundles in address order, with the engine's output as the history:
+
+* an illegal bundle is unchanged and unmarked,
+* a marked bundle is unchanged,
+* an unmarked bundle is a permutation of its input words, with every operation on a unit that meets conditions 1 to 3 of the capability rule, condition 4 as well where it moved, and no two stores exchanged,
+* a bundle whose operations can all stay where they are is left alone,
+* with a single fault, a bundle is marked only where an exhaustive search over all permutations finds none.
+
+The forwarding check models a fault-free core that runs the rewritten bundles in address order with the interlocks of :doc:`pipeline`, and derives from it each operand's candidates and paths. The issue cycle of a bundle comes from its interlocks as it was read, against the previous bundles as rewritten, so moves inside the bundle do not change it. At the first bundle of a loop body (three after a LOOP or LOOPR) the exhaustive search moves no register write onto a load-store unit, which is the engine's conservative rule there. The five bundles after an illegal bundle are checked without the forwarding rules and without the search, because the specification does not say how the engine times an illegal bundle. Runs with several faults report the engine's mark rate beside the exhaustive search's and do not fail on the difference.
+
+The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. ``make unit-engine`` runs the seven builds and prints the times and mark rates.
 
 Configurations
 --------------
@@ -272,22 +289,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - a host-written map leaves SHIFT with no healthy unit while the task's REQ word leaves it out: the core halts at the shift with CAUSE 3, EPC at the bundle, STATE exception and the core-exception event
      -
      - passes at the four builds
-   * - ``engine_rotation``
-     - a rotation path with no NOP slot
-     -
-     - not written yet, engine not built
-   * - ``engine_store_pair``
-     - two stores to one word with a faulty result path to one of them
-     - DR-6
-     - not written yet, engine not built
-   * - ``engine_random``
-     - random images and fault maps, permutation invariant, marked bundles unchanged
-     -
-     - not written yet, engine not built
-   * - ``engine_time``
-     - a 1024-bundle image under 16,000 cycles at 6 units, and the 8-unit run
-     - DR-21
-     - not written yet, engine not built
+   * - ``unit-engine2-1`` to ``unit-engine8-1`` (``engine_rotation``, ``engine_store_pair``, ``engine_random``, ``engine_time``)
+     - the engine alone at 2 to 8 units (below): a rotation with no NOP slot, the two stores of DR-6, random images and fault maps against the permutation invariant and an exhaustive search, and the 1024-bundle time at 6 and 8 units
+     - DR-6, DR-21
+     - fail, because ``pg_engine`` is a port-list shell. Not in ``make unit`` until the engine is built
    * - ``selftest_diagnosis``
      - each single stuck fault on a fault-plant net sets exactly its map bit, or its unit's dependent bits as listed in :doc:`repair`
      -
@@ -398,13 +403,52 @@ The cover points below make up the test plan's coverage. The bound checkers alre
 Formal properties
 -----------------
 
-The router is proved at two, three and four units with SymbiYosys, and each property is also written as concurrent SVA and run in the simulator. A bounded proof states its depth. None of these proofs exists yet, because the router is not built.
+``make formal`` proves the router's properties on ``pg_router`` alone at two, three and four units with SymbiYosys (``dv/formal``, one run per unit count and property group, outside CI). The environment ``pg_router_formal`` drives every input freely under decode's contract:
 
-* No operation issues to an operator, read-port mux or forwarding path marked faulty.
-* Every operation of a bundle issues exactly once.
-* Loads of a bundle issue no later than its stores, stores in original slot order, and two stores are never exchanged.
-* With an empty fault map every bundle issues in one cycle once its interlocks are met.
-* Without holds, a bundle whose operations all have the static capability somewhere leaves ID within ``2*NUM_UNITS + 1`` cycles after its interlocks are met.
+* every presented operation has at least one capable unit, memory operations sit in the load-store slots and are capable only on load-store units, and no two operations write one accumulator,
+* a bundle keeps its fields while it is in ID, and once its interlocks are met its forwarding candidates age by one step per advancing cycle (result path to write-back path, write-back path to the register file) and ``interlock`` stays low,
+* ``interlock`` is high in a first issue cycle in which an operation would write a register on its own unit behind that unit's load,
+* the fault map and ROUTER.DELAY_ONLY are constant, and reset is applied in the first cycle.
+
+``unit_load_previous`` is fed back from the loads that the router issued in the previous advancing cycle. The proofs use the abc pdr engine, so a pass holds in every reachable state and is not bounded. Only the cover run is bounded, at 12 steps. A failing, undecided or timed-out run is reported by ``make formal`` as such and fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+     - 2, 3 and 4 units
+   * - ``once``
+     - outputs are zero without ``advance``. Every unit takes at most one slot and every slot at most one unit in a cycle, only operations issue, none issues twice, and every operation has issued when the bundle leaves
+     - proved
+   * - ``fault``
+     - every issued operation has the static capability on its unit (operator and read-port mux), an operation that is not captured has no faulty path among its candidates, and no register write issues to a unit that issued a load in the previous cycle
+     - proved
+   * - ``order``
+     - a store issues only when every load of its bundle and every store of a lower slot has issued or issues in the same cycle
+     - proved
+   * - ``exchange``
+     - two stores that issue in one cycle are on units in slot order
+     - fails
+   * - ``accumulator``
+     - an accumulator write issues only when every other operation of the bundle that reads that accumulator has issued or issues in the same cycle
+     - proved
+   * - ``bound``
+     - counted from the first advancing cycle with the interlocks met, a bundle leaves ID within ``2*NUM_UNITS + 1`` advancing cycles
+     - proved
+   * - ``empty``
+     - with no faulty path and every operation capable on its own unit, the bundle issues on its own units in its first counted cycle
+     - proved
+   * - ``modes``
+     - an operation that is not a delayed one moves to another unit only in reroute-and-split mode, and at most one in a cycle
+     - proved
+   * - ``cover``
+     - a later issue cycle, a rerouted operation, a forwarding wait, a delayed store and a bundle of two or more counted cycles are each reached
+     - reached
+
+The ``exchange`` counterexample is the same at every size: both load-store slots hold stores, and the first store has no static capability on its own unit (a faulty read-port mux, for example). The first issue cycle delays it and, for slot order, the second store. In the later cycle each delayed operation takes the lowest-numbered capable free unit, as :doc:`repair` specifies, so the first store lands on the second load-store unit and the second store on the first. The rule of the later issue cycles needs an exception for stores.
+
+Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which runs in every top-level simulation.
 
 Mutants
 -------

@@ -40,7 +40,7 @@ dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),$(if $(filter f
 dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1))
 dv_results = $(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
 
-DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.sv dv/tests/*.svh dv/model/*.sv) \
+DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
 
 .PHONY: test test-verilator dv-force

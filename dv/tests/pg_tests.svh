@@ -22,6 +22,12 @@
   `include "test_fault_random.svh"
   `include "test_fault_directed.svh"
   `include "test_kernel_run.svh"
+  `include "test_kernel_perf.svh"
+  `include "test_boot_repair_common.svh"
+  `include "test_selftest_diagnosis.svh"
+  `include "test_boot_repair_faults.svh"
+  `include "test_boot_repair_engine.svh"
+  `include "test_firewall.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -82,6 +88,21 @@
   `PG_TEST(kernel_fir32)
   `PG_TEST(kernel_fft)
   `PG_TEST(kernel_dct)
+  `PG_TEST(kernel_perf)
+  `PG_TEST(selftest_operator)
+  `PG_TEST(selftest_mux_path)
+  `PG_TEST(selftest_clean)
+  `PG_TEST(boot_one_fault_each)
+  `PG_TEST(boot_single_multiplier)
+  `PG_TEST(boot_master_failure)
+  `PG_TEST(boot_diagnosis_incomplete)
+  `PG_TEST(boot_no_candidate)
+  `PG_TEST(boot_axi_errors)
+  `PG_TEST(boot_reset_repair)
+  `PG_TEST(boot_guard_declined)
+  `PG_TEST(boot_master_stall)
+  `PG_TEST(boot_all_declined)
+  `PG_TEST(firewall)
 
   task automatic run_test(string name);
     #1;

@@ -6,16 +6,7 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 
-# endpoint groups by the stage whose logic ends in them
-set stages {
-  "IF1 fetch"             {u_frontend.u_fetch.* u_frontend.u_ptcm.*}
-  "IF2 predecode"         {*.id_*}
-  "ID decode"             {*.issue_*}
-  "RR register read"      {*.ex1_*}
-  "EX1 execute"           {*.ex2_*}
-  "EX2 accumulate, write" {*.ex3_* u_exec.u_regfile.* u_exec.u_accfile.* u_exec.u_predfile.*}
-  "load-store unit"       {u_lsu.*}
-}
+source [file join [file dirname [info script]] core_stages.tcl]
 
 set report [open $::env(REPORT) w]
 puts $report "worst setup slack: [sta::format_time [sta::worst_slack_cmd max] 3]"
@@ -24,7 +15,7 @@ puts $report "worst hold slack: [sta::format_time [sta::worst_slack_cmd min] 3]"
 puts $report ""
 close $report
 
-foreach {stage patterns} $stages {
+foreach {stage patterns} $core_stages {
   set cells [get_cells -quiet $patterns]
   set report [open $::env(REPORT) a]
   puts $report "== $stage: [llength $cells] cells"

@@ -1,0 +1,10 @@
+# endpoint groups of one core by the stage whose logic ends in them
+set core_stages {
+  "IF1 fetch"             {u_frontend.u_fetch.* u_frontend.u_ptcm.*}
+  "IF2 predecode"         {*.id_*}
+  "ID decode"             {*.issue_*}
+  "RR register read"      {*.ex1_*}
+  "EX1 execute"           {*.ex2_*}
+  "EX2 accumulate, write" {*.ex3_* u_exec.u_regfile.* u_exec.u_accfile.* u_exec.u_predfile.*}
+  "load-store unit"       {u_lsu.*}
+}

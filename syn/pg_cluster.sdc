@@ -1,0 +1,49 @@
+# ASAP7 libraries count time in picoseconds
+set clock_period 2500
+set tck_period 20000
+
+# clocks
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+create_clock -name jtag_tck -period $tck_period [get_ports jtag_tck]
+set_clock_uncertainty 50 [get_clocks jtag_tck]
+
+# ports of the clk domain
+set jtag_ports [get_ports {jtag_tms jtag_tdi jtag_trst_n jtag_tdo}]
+set clk_inputs [delete_from_list [all_inputs] [get_ports {clk jtag_tck}]]
+set clk_inputs [delete_from_list $clk_inputs $jtag_ports]
+set clk_outputs [delete_from_list [all_outputs] [get_ports jtag_tdo]]
+
+set_input_delay -clock clk -max 500 $clk_inputs
+set_input_delay -clock clk -min 20 $clk_inputs
+set_output_delay -clock clk -max 500 $clk_outputs
+set_output_delay -clock clk -min 20 $clk_outputs
+
+# probe side of the TAP
+# The probe drives TMS and TDI on the falling edge of TCK and samples TDO on
+# the rising edge, while TDO itself leaves a falling-edge register.
+set_input_delay -clock jtag_tck -clock_fall -max 4000 [get_ports {jtag_tms jtag_tdi jtag_trst_n}]
+set_input_delay -clock jtag_tck -clock_fall -min 1000 [get_ports {jtag_tms jtag_tdi jtag_trst_n}]
+set_output_delay -clock jtag_tck -max 4000 [get_ports jtag_tdo]
+set_output_delay -clock jtag_tck -min 1000 [get_ports jtag_tdo]
+
+# clock domain crossing
+# TCK has no phase relation to clk. Every signal between the TAP and the clk
+# domain passes a two-register synchronizer, and data words are held stable by
+# a handshake until the far side acknowledges them, so no path between the two
+# clocks is timed.
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks jtag_tck]
+
+# resets
+# The synchronous reset is distributed by a buffer tree after placement, so it
+# is left untimed here.
+set_false_path -from [get_ports rst_n]
+# TRST is asserted with TCK stopped or running and released while TMS is high,
+# when the TAP stays in Test-Logic-Reset, so its release has no timing
+# requirement against TCK.
+set_false_path -from [get_ports jtag_trst_n]
+
+# interrupt lines
+# The lines are asynchronous and enter through a two-register synchronizer,
+# so only its first register sees them and no arrival time applies.
+set_false_path -from [get_ports irq_in*]

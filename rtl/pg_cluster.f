@@ -4,6 +4,7 @@ rtl/lib/pg_sync.v
 rtl/lib/pg_fifo.v
 rtl/cluster/pg_bus_slice.v
 rtl/cluster/pg_xbar_decode.v
+rtl/cluster/pg_firewall.v
 rtl/cluster/pg_xbar_arbiter.v
 rtl/cluster/pg_xbar_initiator.v
 rtl/cluster/pg_xbar_target.v
@@ -13,6 +14,10 @@ rtl/cluster/pg_tap.v
 rtl/cluster/pg_xfer.v
 rtl/cluster/pg_repair_port.v
 rtl/cluster/pg_repair_regs.v
+rtl/cluster/pg_engine_kat.v
+rtl/cluster/pg_engine_prep.v
+rtl/cluster/pg_engine_search.v
+rtl/cluster/pg_engine.v
 rtl/cluster/pg_regs.v
 rtl/cluster/pg_host.v
 rtl/cluster/pg_coord_local.v

@@ -252,6 +252,11 @@ module tb_top;
       .jtag_tdo(jtag_tdo)
   );
 
+  pg_fault_plant #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_UNITS(NUM_UNITS)
+  ) u_plant ();
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_observe
     pg_retire_monitor #(
         .CORE(core),
@@ -270,7 +275,8 @@ module tb_top;
         .acc_write_index(dut.g_core[core].u_core.acc_write_index),
         .acc_write_value(dut.g_core[core].u_core.acc_write_value),
         .issue_valid(dut.g_core[core].u_core.issue_valid),
-        .issue_pc(dut.g_core[core].u_core.issue_pc)
+        .issue_pc(dut.g_core[core].u_core.issue_pc),
+        .selftest_busy(dut.g_core[core].u_core.selftest_busy)
     );
   end
 

@@ -2,8 +2,8 @@
 
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
-UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 capture-1 selftest-1 xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 \
-  coord8-1
+UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
+  xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
@@ -14,6 +14,16 @@ UNIT_LIST_capture := dv/unit/exec/exec_capture.f
 UNIT_TOP_capture := exec_capture_tb
 UNIT_LIST_selftest := dv/unit/selftest/selftest_unit.f
 UNIT_TOP_selftest := selftest_unit_tb
+UNIT_LIST_selftest2 := $(UNIT_LIST_selftest)
+UNIT_TOP_selftest2 := selftest_unit_tb
+UNIT_ARGS_selftest2 := -G NumUnits=2
+UNIT_LIST_selftest8 := $(UNIT_LIST_selftest)
+UNIT_TOP_selftest8 := selftest_unit_tb
+UNIT_ARGS_selftest8 := -G NumUnits=8
+# a mix whose unit 3 has a shifter and a multiplier but no ALU (units 0 to 3: 7, 5, 3, 6)
+UNIT_LIST_selftestmix := $(UNIT_LIST_selftest)
+UNIT_TOP_selftestmix := selftest_unit_tb
+UNIT_ARGS_selftestmix := -G NumUnits=4 -G Mix=24\'hCEF
 UNIT_LIST_xbar := dv/unit/xbar/xbar_unit.f
 UNIT_TOP_xbar := pg_xbar_tb
 UNIT_LIST_xbar8 := $(UNIT_LIST_xbar)
@@ -27,6 +37,15 @@ UNIT_ARGS_coord1 := -G NC=1
 UNIT_LIST_coord8 := $(UNIT_LIST_coord)
 UNIT_TOP_coord8 := coord_unit_tb
 UNIT_ARGS_coord8 := -G NC=8
+
+# the rebinding engine, one build per unit count; run engineN-1 is NUM_UNITS=N
+UNIT_ENGINE_UNITS := 2 3 4 5 6 7 8
+UNIT_ENGINE_RUNS := $(foreach units,$(UNIT_ENGINE_UNITS),engine$(units)-1)
+$(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_LIST_engine$(units) := dv/unit/engine/engine_unit.f))
+$(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_TOP_engine$(units) := engine_unit_tb))
+$(foreach units,$(UNIT_ENGINE_UNITS),$(eval UNIT_ARGS_engine$(units) := -G NUM_UNITS=$(units)))
+UNIT_ARGS_engine2 += -G NUM_REGS=32
+UNIT_ARGS_engine4 += -G NUM_REGS=32
 
 unit_name = $(firstword $(subst -, ,$(1)))
 unit_seed = $(lastword $(subst -, ,$(1)))
@@ -49,3 +68,13 @@ $(UNIT_BUILD)/%.result: dv-force
 # a single unit run, for example make unit-lsu-2
 unit-%: $(UNIT_BUILD)/%.result
 	@tail -n 3 $(UNIT_BUILD)/$*.log; grep -qx pass $<
+
+# every engine build
+.PHONY: unit-engine
+unit-engine: $(foreach run,$(UNIT_ENGINE_RUNS),$(UNIT_BUILD)/$(run).result)
+	@failed=0; for run in $(UNIT_ENGINE_RUNS); do \
+	  grep -h -E '^(engine time|single faults|multiple faults)' $(UNIT_BUILD)/$$run.log; \
+	  if [ "$$(cat $(UNIT_BUILD)/$$run.result)" != pass ]; then failed=$$((failed + 1)); \
+	    echo "FAIL unit $$run, log $(UNIT_BUILD)/$$run.log"; fi; \
+	done; \
+	echo "engine unit tests: $$(( $(words $(UNIT_ENGINE_RUNS)) - failed )) passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -16,6 +16,7 @@ include tools/tools.mk
 include dv/unit/unit.mk
 include dv/mutants/mutants.mk
 include dv/model/selftest.mk
+include dv/diagnosis/diagnosis.mk
 
 # unit testbenches run with the top-level suite
 test: unit

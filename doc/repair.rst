@@ -184,6 +184,10 @@ Every unit that takes part in a session must end with the session's expected sig
 
 A faulty mux also fails the operator sessions of its unit and the path sessions into its operand, and a faulty ALU on unit *p* fails the path sessions from *p*. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator shows only in its own operator session, so it is localized to operator and unit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
 
+``make diagnosis`` measures the localization outside CI. It synthesizes the ALU, shifter and multiply-accumulate modules to ASAP7 cells, models every cell by its gate structure (checked against its Liberty function), and collapses the stuck-at faults on every line by gate equivalence. kyupy then simulates each collapsed fault under the self-test's own pattern sequence, which the signature generator lists, and a fault counts as localized when the signature of its operator's session differs from the fault-free one. Faults on gates that reach no output, such as the unused carry of an adder cell, count as missed. The ACCRD shift and clamp and the test accumulator multiplexers sit in ``pg_unit`` outside the operator modules and are not part of the measured netlists.
+
+The last run of ``make diagnosis`` localized 13,000 of 15,618 collapsed faults (83.2%), below the target: ALU 3,268 of 4,520, shifter 3,111 of 4,168 and multiply-accumulate 6,621 of 6,930. The operation choice above applies register forms only, so the immediate operand, the minor opcodes other than register form, MOVHI and compare, and the shift-amount selection between register and immediate are never exercised, and most missed ALU and shifter faults lie there.
+
 Diagnosis writes the fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c (*c* below NUM_UNITS) of the core's repair block through the core's repair port, then the defect record, and raises ``diag_done`` when every write was answered OKAY. The writes stop at the first error answer, and ``diag_done`` stays clear. SELFTEST_CYCLES counts the cycles from the start to the end of the last session's comparison, before the writes.
 
 Defect record

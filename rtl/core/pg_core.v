@@ -146,39 +146,39 @@ module pg_core #(
   wire [             2*32-1:0] load_data;
 
   // self-test issue packet and test fields
-  wire                     test_mode;
-  wire [           NU-1:0] test_issue_valid;
-  wire [NU*`PG_SLOT_W-1:0] test_issue_slot;
-  wire [        NU*32-1:0] test_issue_imm;
-  wire [           NU-1:0] test_issue_use_a;
-  wire [           NU-1:0] test_issue_use_b;
-  wire [      NU*2*NU-1:0] test_issue_forward_a;
-  wire [      NU*2*NU-1:0] test_issue_forward_b;
-  wire [        NU*32-1:0] test_operand_a;
-  wire [        NU*32-1:0] test_operand_b;
-  wire                     test_acc_load;
-  wire [    `PG_ACC_W-1:0] test_acc_value;
-  wire [`PG_OBSERVE_W-1:0] test_observe_select;
-  wire [           NU-1:0] test_observe_valid;
-  wire [NU*`PG_MISR_W-1:0] test_observe_value;
+  wire                         test_mode;
+  wire [               NU-1:0] test_issue_valid;
+  wire [    NU*`PG_SLOT_W-1:0] test_issue_slot;
+  wire [            NU*32-1:0] test_issue_imm;
+  wire [               NU-1:0] test_issue_use_a;
+  wire [               NU-1:0] test_issue_use_b;
+  wire [          NU*2*NU-1:0] test_issue_forward_a;
+  wire [          NU*2*NU-1:0] test_issue_forward_b;
+  wire [            NU*32-1:0] test_operand_a;
+  wire [            NU*32-1:0] test_operand_b;
+  wire                         test_acc_load;
+  wire [        `PG_ACC_W-1:0] test_acc_value;
+  wire [    `PG_OBSERVE_W-1:0] test_observe_select;
+  wire [               NU-1:0] test_observe_valid;
+  wire [    NU*`PG_MISR_W-1:0] test_observe_value;
 
   // the fault map that diagnosis found, also written to the repair block over the bus
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         NU*3-1:0] diag_fmap_op;
-  wire [         NU*2-1:0] diag_fmap_mux;
-  wire [      NU*NU*4-1:0] diag_fmap_path;
+  wire [             NU*3-1:0] diag_fmap_op;
+  wire [             NU*2-1:0] diag_fmap_mux;
+  wire [          NU*NU*4-1:0] diag_fmap_path;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // issue packet into the execution cluster
-  wire [           NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
-  wire [NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
-  wire [        NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
-  wire [           NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
-  wire [           NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
-  wire [      NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
-  wire [      NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
-  wire [           NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
-  wire [           NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
+  wire [               NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
+  wire [    NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
+  wire [            NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
+  wire [               NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
+  wire [               NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
+  wire [          NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
+  wire [          NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
+  wire [               NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
+  wire [               NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
 
   pg_frontend #(
       .CORE_ID  (CORE_ID),

@@ -13,7 +13,9 @@ PARAMS_hetero := NUM_CORES=3 NUM_UNITS=4 NUM_REGS=32 UNIT_OPS=36\'h7EF6EB7EF
 
 include tools/tools.mk
 -include dv/dv.mk
+include dv/perf.mk
 include dv/unit/unit.mk
+include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/model/selftest.mk
 include dv/diagnosis/diagnosis.mk
@@ -54,3 +56,7 @@ include tools/synth.mk
 
 .PHONY: synth-core
 synth-core: $(BUILD)/syn/pg_core_timing.txt
+
+# the engine alone at the default build; ENGINE_UNITS=8 for the widest one
+.PHONY: synth-engine
+synth-engine: $(BUILD)/syn/pg_engine_timing.txt

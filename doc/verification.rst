@@ -1,7 +1,7 @@
 Verification
 ============
 
-The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The router and the engine will get theirs when they are built, and the router's properties will then be proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
+The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The rebinding engine has its own testbench as well, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
 
 Reference model
 ---------------
@@ -10,7 +10,7 @@ The model executes each core bundle by bundle with the semantics of :doc:`isa`: 
 
 For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
 
-The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. A test that expects a task to move sets REMAP in the model itself. Access rights, interrupts, the self-test pattern generator and MISR, and the coordinator's repair decisions are not in the model yet. The SECDED encoder is in the testbench package.
+The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. Interrupts and the self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
 
 Invariants
 ----------
@@ -23,13 +23,13 @@ Invariants
      - status
    * - For any repairable fault set, architectural results and AXI writes equal the fault-free model's
      - the scoreboard below, with the fault plant active and the model fault-free
-     - the scoreboard runs in every top-level run, without faults, because the fault plant is not written yet
+     - the scoreboard runs in every top-level run, and with faults in the ``fault_random`` runs and the ``router_*`` cases
    * - No operation ever reaches an operator marked faulty
-     - a bound checker that compares ``alu_valid``, ``shift_valid`` and ``mac_valid`` (:doc:`fault_model`) with the core's fault map in every cycle, and router assertions for muxes and forwarding paths
-     - not written yet, because the router, the fault map and the valid nets are not built
+     - the bound checker ``pg_fault_checker`` (below)
+     - runs in every top-level run
    * - Each engine output bundle is a permutation of its input, with every operation present once on a unit that can execute it
-     - a checker that reads the image before and after each engine run: equal multisets of slots, every operation with the static capability on its new unit, marked bundles unchanged, no two stores exchanged
-     - not written yet, because the engine is not built
+     - the engine testbench, which reads the image before and after each engine run: equal multisets of slots, every operation on a unit that can execute it, marked and illegal bundles unchanged, no two stores exchanged
+     - passes at 2, 3, 4, 6, 7 and 8 units, see ``unit-engine2-1`` to ``unit-engine8-1`` below
 
 Scoreboard
 ----------
@@ -92,10 +92,32 @@ Testbench
 * An AXI4 memory with configurable backpressure and latency on every channel, read data reordering and interleaving across IDs, and SLVERR or DECERR on chosen address ranges, also once only.
 * A host on AXI4-Lite.
 * A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
-* A fault plant that forces stuck bits onto the nets of :doc:`fault_model` from the testbench. It is not written yet.
+* A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
 * Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers and the FIFOs (``dv/checkers``).
+* The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
+
+At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.
 
 Tests run with assertions on, on fixed seeds, directed and random, with backpressure, error responses and resets under traffic. Two runs (``smoke`` and ``random3``) start from a random initial state and check that every control output is known after reset.
+
+Engine testbench
+----------------
+
+``dv/unit/engine`` runs ``pg_engine`` alone, built once per unit count from 2 to 8 (runs ``engine2-1`` to ``engine8-1``, the 2- and 4-unit builds with 32 registers). Its four target cores have different operator mixes: the default mix, a single shifter and multiplier, every operator on every unit, and alternating shifters and multipliers. A bus model answers for the target core's program TCM window, mark window and FMAP words with the rules of :doc:`interface`, under random request backpressure, response gaps and latencies of 4 to 16 cycles. It fails the run on any access outside those windows, a write beyond the image, a broken strobe or half-bundle rule, a burst that crosses 4 KB, a payload that changes under backpressure and a request to a new target while responses are owed.
+
+Images are random bundles of every class in their legal slots, with NOPs (some with non-zero fields), predicated operations, control operations in slot 0, loads and stores, and about 2% illegal bundles. A fault map holds one fault (an operator, a read-port mux, or a forwarding path that the image uses) or two to five. After each run the checker takes the bundles in address order, with the engine's output as the history:
+
+* an illegal bundle is unchanged and unmarked,
+* a marked bundle is unchanged,
+* an unmarked bundle is a permutation of its input words, with every operation on a unit that meets conditions 1 to 3 of the capability rule, condition 4 as well where it moved, and no two stores exchanged,
+* a bundle whose operations can all stay where they are is left alone,
+* with a single fault, a bundle is marked only where an exhaustive search over all permutations finds none.
+
+The forwarding check models a fault-free core that runs the rewritten bundles in address order with the interlocks of :doc:`pipeline`, and derives from it each operand's candidates and paths. The issue cycle of a bundle comes from its interlocks as it was read, against the previous bundles as rewritten, so moves inside the bundle do not change it. At the first bundle of a loop body (three after a LOOP or LOOPR) the exhaustive search moves no register write onto a load-store unit, which is the engine's conservative rule there. The five bundles after an illegal bundle are checked without the forwarding rules and without the search, because the specification does not say how the engine times an illegal bundle. Runs with several faults report the engine's mark rate beside the exhaustive search's and do not fail on the difference.
+
+The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
+
+With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,671 cycles at 6 units (``make unit-engine6-1``) and 6,604 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
 
 Configurations
 --------------
@@ -134,7 +156,7 @@ CI runs the top-level suite at four builds across the tested range.
 Tests
 -----
 
-A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores). ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
+A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
 
 The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 
@@ -222,65 +244,57 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - passes
    * - ``router_reroute``
-     - every single operator fault with an idle twin costs no cycle
+     - every single operator fault with an idle twin, one run each in reroute-and-split mode, costs no cycle and one reroute
      -
-     - not written yet, because the router and the fault plant are not built
+     - STATUS_REROUTE
+   * - ``fault_random1`` to ``fault_random4``
+     - random programs with dense forwarding and loads and stores that meet one word, on every core, each core with an empty map or one to four random faults (operators, muxes, paths) that leave every class of its task healthy, odd seeds in reroute-and-split mode and even seeds in delay-only mode, against the fault-free model
+     -
+     - passes at the four builds
    * - ``router_two_faults``
-     - a bundle that needs one reroute and one delay
+     - a bundle that needs one reroute and one delay, with a same-bundle write of a register the delayed operation reads
      - DR-2
-     - not written yet, router not built
+     - passes at default, maximal and hetero
    * - ``router_split_memory_order``
-     - {store, load} and two stores to one word with a faulty operand-A mux, in both modes
-     - DR-5
-     - not written yet, router not built
+     - {store, load} with the load's operand-A mux faulty, {load, store} with the load's mux faulty, two stores to one word with the lower store's data mux faulty, and two stores to one word with a faulty result path into the lower store, each in both modes
+     - DR-5, DR-6
+     - passes at the four builds
    * - ``router_multi_cycle_split``
-     - three MACs with the MACs of units 1 and 2 faulty, and at 8 units three of four MACs faulty
+     - three MACs with the MACs of units 1 and 2 faulty (four MACs, three faulty, at 8 units), and the same bundle with one healthy MAC unit left, which takes three or four issue cycles; the last delayed MAC reads a register its own bundle rewrites
      - DR-7
-     - not written yet, router not built
+     - passes at default, maximal and hetero
    * - ``router_split_mac_in_flight``
-     - a bundle split while a multiply-accumulate is still in flight
+     - a bundle split while the MUL and MAC of the previous bundle are in flight, its delayed MAC reading the MUL result and an ACCRD of the bundle reading the in-flight accumulator
      -
-     - not written yet, router not built
+     - passes at default, maximal and hetero
    * - ``router_forwarding_fault``
-     - a faulted forwarding path with a dependency in the next bundle
+     - a faulty result path into a consumer in the next bundle, rerouted onto an idle unit, a one-cycle wait with no idle unit, and a wait for the register file when both paths are faulty
      -
-     - not written yet, router not built
+     - passes at default, maximal and hetero
    * - ``router_hold_paths``
-     - the bank-conflict hold with a faulty write-back path
+     - the bank-conflict hold with a value pending on the result path and the write-back path of the same producer faulty
      - DR-4
-     - not written yet, router not built
+     - passes at default, maximal and hetero
    * - ``router_predicated_producers``
-     - predicated producers of one register with a faulty path to one candidate
+     - predicated producers of one register with a faulty write-back path to the older, unpredicated candidate, with and without an idle unit
      - R2-2
-     - not written yet, router not built
+     - passes at default, maximal and hetero
    * - ``router_unit0_control``
-     - reroute onto unit 0 under BR, and none under CALL, JR and LOOPR
+     - reroute onto unit 0 under BR and LOOP, and a split instead under CALL and LOOPR
      - DR-16
-     - not written yet, router not built
+     - passes at the four builds
    * - ``router_empty_map``
-     - with an empty map REROUTES and FALLBACK_CYCLES stay zero, and a hand-scheduled kernel takes the model's count of executed bundles in CYCLES plus the constant pipeline fill
+     - straight-line random programs without a repair configuration and with an empty map in either mode: CYCLES equals BUNDLES, INTERLOCK and the hold counters plus one constant on every core and in every run, and the router counters stay zero
      -
-     - not written yet, router not built
+     - passes at the four builds
    * - ``router_unrepairable``
-     - a host-written map leaves a class with no healthy unit, and the core halts with CAUSE 3
+     - a host-written map leaves SHIFT with no healthy unit while the task's REQ word leaves it out: the core halts at the shift with CAUSE 3, EPC at the bundle, STATE exception and the core-exception event
      -
-     - not written yet, router not built
-   * - ``engine_rotation``
-     - a rotation path with no NOP slot
-     -
-     - not written yet, engine not built
-   * - ``engine_store_pair``
-     - two stores to one word with a faulty result path to one of them
-     - DR-6
-     - not written yet, engine not built
-   * - ``engine_random``
-     - random images and fault maps, permutation invariant, marked bundles unchanged
-     -
-     - not written yet, engine not built
-   * - ``engine_time``
-     - a 1024-bundle image under 16,000 cycles at 6 units, and the 8-unit run
-     - DR-21
-     - not written yet, engine not built
+     - passes at the four builds
+   * - ``unit-engine2-1`` to ``unit-engine8-1`` (``engine_rotation``, ``engine_store_pair``, ``engine_random``, ``engine_time``)
+     - the engine alone at 2 to 8 units (below): a rotation with no NOP slot, the two stores of DR-6, random images and fault maps against the permutation invariant and an exhaustive search, and the 1024-bundle time at 6 and 8 units
+     - DR-6, DR-21
+     - pass at 2, 3, 4, 6, 7 and 8 units. ``unit-engine5-1`` is a known failure: in its bus error case the engine sends the first beat of a two-beat bundle write after the error answer and never the second
    * - ``selftest_diagnosis``
      - each single stuck fault on a fault-plant net sets exactly its map bit, or its unit's dependent bits as listed in :doc:`repair`
      -
@@ -300,7 +314,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``kernel_fir_mac_fault``
      - FIR kernel with each single MAC fault after engine repair
      - R2-4
-     - not written yet, router, engine and fault plant not built
+     - not written yet, engine not built
    * - ``boot_single_multiplier``
      - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped
      - DR-8
@@ -391,13 +405,54 @@ The cover points below make up the test plan's coverage. The bound checkers alre
 Formal properties
 -----------------
 
-The router is proved at two, three and four units with SymbiYosys, and each property is also written as concurrent SVA and run in the simulator. A bounded proof states its depth. None of these proofs exists yet, because the router is not built.
+``make formal`` proves the router's properties on ``pg_router`` alone at two, three and four units with SymbiYosys (``dv/formal``, one run per unit count and property group, outside CI). The environment ``pg_router_formal`` drives every input freely under decode's contract:
 
-* No operation issues to an operator, read-port mux or forwarding path marked faulty.
-* Every operation of a bundle issues exactly once.
-* Loads of a bundle issue no later than its stores, stores in original slot order, and two stores are never exchanged.
-* With an empty fault map every bundle issues in one cycle once its interlocks are met.
-* Without holds, a bundle whose operations all have the static capability somewhere leaves ID within ``2*NUM_UNITS + 1`` cycles after its interlocks are met.
+* every presented operation has at least one capable unit, memory operations sit in the load-store slots and are capable only on load-store units, two stores (or two loads) of a bundle have the same capability because they read the same operands, and no two operations write one accumulator,
+* a bundle keeps its fields while it is in ID, and once its interlocks are met its forwarding candidates age by one step per advancing cycle (result path to write-back path, write-back path to the register file) and ``interlock`` stays low,
+* ``interlock`` is high in a first issue cycle in which an operation would write a register on its own unit behind that unit's load,
+* the fault map and ROUTER.DELAY_ONLY are constant, and reset is applied in the first cycle.
+
+``unit_load_previous`` is fed back from the loads that the router issued in the previous advancing cycle. The proofs use the abc pdr engine, so a pass holds in every reachable state and is not bounded. Only the cover run is bounded, at 12 steps. A failing, undecided or timed-out run is reported by ``make formal`` as such and fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+     - 2, 3 and 4 units
+   * - ``once``
+     - outputs are zero without ``advance``. Every unit takes at most one slot and every slot at most one unit in a cycle, only operations issue, none issues twice, and every operation has issued when the bundle leaves
+     - proved
+   * - ``fault``
+     - every issued operation has the static capability on its unit (operator and read-port mux), an operation that is not captured has no faulty path among its candidates, and no register write issues to a unit that issued a load in the previous cycle
+     - proved
+   * - ``order``
+     - a store issues only when every load of its bundle and every store of a lower slot has issued or issues in the same cycle
+     - proved
+   * - ``exchange``
+     - two stores that issue in one cycle are on units in slot order
+     - proved
+   * - ``accumulator``
+     - an accumulator write issues only when every other operation of the bundle that reads that accumulator has issued or issues in the same cycle
+     - proved
+   * - ``bound``
+     - counted from the first advancing cycle with the interlocks met, a bundle leaves ID within ``2*NUM_UNITS + 1`` advancing cycles. This is tighter than the bound of :doc:`repair` (three forwarding waits, then ``2*NUM_UNITS`` cycles after the first issue cycle), because the environment lets every candidate reach the register file within two waits
+     - proved
+   * - ``empty``
+     - with no faulty path and every operation capable on its own unit, the bundle issues on its own units in its first counted cycle
+     - proved
+   * - ``modes``
+     - an operation that is not a delayed one moves to another unit only in reroute-and-split mode, and at most one in a cycle
+     - proved
+   * - ``cover``
+     - a later issue cycle, a rerouted operation, a forwarding wait, a delayed store and a bundle of two or more counted cycles are each reached
+     - reached
+
+Without the rule that two stores have the same capability, ``exchange`` fails at every size: with the first store capable only on the second load-store unit and the second store on both, the later issue cycle places each on the lowest-numbered capable free unit and exchanges them. Decode cannot present such a bundle, because a store needs both read-port muxes of its unit whatever its slot.
+
+The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_full`` to ``capability_u8_full``). All nine pass.
+
+Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which is bound to every core's router in every top-level simulation. The router tests of ``dv/tests/review_tests.txt`` and ``random1`` and ``random2`` at the default build, ``random1`` at the four builds and ``random2`` at the maximal build ran with it without a failure.
 
 Mutants
 -------
@@ -416,9 +471,12 @@ Measured targets
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
      - the kernel performance run
      - not yet measured, the router and the engine are not built
+   * - a 1024-bundle image rebound in under 16,000 cycles at the default build
+     - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
+     - 6,671 cycles at 6 units and 6,604 at 8 units, with one multiplier fault and a bus latency of 5 cycles
    * - zero added cycles with an empty fault map
-     - ``router_empty_map`` in ``make test``
-     - not yet measured, the router is not built
+     - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
+     - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
    * - 98% of collapsed stuck-at faults in the unit operators localized to operator and unit
      - the kyupy localization run
      - not yet measured, the self-test unit is not built

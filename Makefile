@@ -18,6 +18,7 @@ include dv/unit/unit.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/model/selftest.mk
+include dv/diagnosis/diagnosis.mk
 
 # unit testbenches run with the top-level suite
 test: unit

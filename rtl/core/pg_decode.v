@@ -227,7 +227,6 @@ module pg_decode #(
   wire    [RW-1:0] ctrl_ra = id_slot_reg[`PG_F_RA];
   wire             ctrl_jump = id_ctrl_valid_reg && (id_ctrl_op_reg == `PG_CTRL_JR);
   wire             ctrl_loopr = id_ctrl_valid_reg && (id_ctrl_op_reg == `PG_CTRL_LOOPR);
-  wire             ctrl_call = id_ctrl_valid_reg && (id_ctrl_op_reg == `PG_CTRL_CALL);
 
   reg              pred_busy;
   reg              register_busy;
@@ -314,7 +313,7 @@ module pg_decode #(
     end
   endgenerate
 
-  // special registers and the call link, both issued as movi
+  // special registers issued as movi; the call link keeps its class, because it passes no operator
   reg     [NU*32-1:0] slot_immediate;
   reg     [   NU-1:0] slot_rewrite;
   integer             k;
@@ -322,7 +321,7 @@ module pg_decode #(
   always @* begin
     slot_immediate = id_immediate_reg;
     for (k = 0; k < NU; k = k + 1) begin
-      slot_rewrite[k] = id_mfsr_reg[k] || ((k == 0) && ctrl_call);
+      slot_rewrite[k] = id_mfsr_reg[k];
       if (id_mfsr_reg[k]) begin
         case (id_slot_reg[k*`PG_SLOT_W+10+:RW])
           `PG_SR_CORE_ID: slot_immediate[k*32+:32] = CORE_ID;

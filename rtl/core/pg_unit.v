@@ -69,7 +69,8 @@ module pg_unit #(
   wire is_compare = is_alu && ((op == `PG_ALU_CMP) || (op == `PG_ALU_CMPI));
   wire is_mul = is_mac && (op == `PG_MAC_MUL);
   wire is_accrd = is_mac && (op == `PG_MAC_ACCRD);
-  wire forwards = (is_alu && !is_compare) || is_shift;
+  wire is_link = (op_class == `PG_CLASS_CTRL) && (op == `PG_CTRL_CALL);
+  wire forwards = (is_alu && !is_compare) || is_shift || is_link;
   wire writes_register = forwards || is_mul || is_accrd;
 
   // operator use in ex1, for the checkers
@@ -153,7 +154,7 @@ module pg_unit #(
 
   always @(posedge clk) begin
     if (!hold && execute && forwards) begin
-      ex2_result_reg <= is_shift ? shift_result : alu_result;
+      ex2_result_reg <= is_link ? immediate : is_shift ? shift_result : alu_result;
     end
   end
 

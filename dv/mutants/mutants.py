@@ -139,7 +139,8 @@ def draw(count, seed):
             line = (ROOT / name).read_text().splitlines()[int(number) - 1]
             kind = "control" if CONTROL_WORDS.search(line.split("//")[0].strip()) else "data"
             pool[kind].append(f"{unit}:{place}")
-    next_id = len(rows) + 1
+    # ids are never reused, also of rows that left the table
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind in ("control", "data"):
         for entry in shuf(pool[kind], seed + len(rows)):
             if per_kind[kind] == 0:
@@ -231,12 +232,33 @@ def proofs():
     return table
 
 
-def rtl_digest():
-    """Short hash of every RTL source a proof reads."""
-    text = hashlib.sha256()
-    for path in sorted(ROOT.glob("rtl/*/*.v")) + sorted(ROOT.glob("rtl/include/*.vh")):
-        text.update(path.read_bytes())
-    return text.hexdigest()[:12]
+MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
+INSTANCE = re.compile(r"^\s*(pg_\w+|fakeram\w+)\s*(?:#|\w+\s*\()", re.M)
+
+
+def rtl_digest(top=None, cut=()):
+    """Short hash of the RTL sources below top, without the cut modules: the part a proof depends on.
+    Without a top, every RTL source counts."""
+    files = {}
+    for path in sorted(ROOT.glob("rtl/*/*.v")):
+        text = path.read_text()
+        for name in MODULE.findall(text):
+            files[name] = (path, set(INSTANCE.findall(text)))
+    if top is None:
+        chosen = sorted({path for path, _ in files.values()})
+    else:
+        reached, queue = set(), [top]
+        while queue:
+            name = queue.pop()
+            if name in reached or name not in files or any(part in name for part in cut):
+                continue
+            reached.add(name)
+            queue.extend(files[name][1])
+        chosen = sorted({files[name][0] for name in reached})
+    digest = hashlib.sha256()
+    for path in chosen + sorted(ROOT.glob("rtl/include/*.vh")):
+        digest.update(path.read_bytes())
+    return digest.hexdigest()[:12]
 
 
 def design_script(tree, top, parameters, cut, name):
@@ -260,7 +282,7 @@ def prove(workdir, top, parameters, cut, timeout):
     """
     folder = workdir / "proof"
     folder.mkdir()
-    digest = rtl_digest()
+    digest = rtl_digest(top, cut)
     script = (design_script(ROOT, top, parameters, cut, "gold") +
               design_script(workdir, top, parameters, cut, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
@@ -351,13 +373,12 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
 
     lock = threading.Lock()
     proven = proofs()
-    digest = rtl_digest()
     # proofs take longest, so they start first
     chosen.sort(key=lambda row: row["id"] not in proven)
 
     def one(row):
         if recorded_proofs and row["id"] in proven and row["note"].startswith("equivalent") and \
-                row["note"].endswith(f"rtl {digest}"):
+                row["note"].endswith(f"rtl {rtl_digest(proven[row['id']][0], proven[row['id']][2])}"):
             # proofs take minutes each, so a quick run keeps a verdict recorded on the same RTL
             with lock:
                 print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)

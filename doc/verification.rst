@@ -244,7 +244,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``router_reroute``
      - every single operator fault with an idle twin, one run each in reroute-and-split mode, costs no cycle and one reroute
      -
-     - STATUS_REROUTE
+     - passes at default, minimal and hetero
    * - ``fault_random1`` to ``fault_random4``
      - random programs with dense forwarding and loads and stores that meet one word, on every core, each core with an empty map or one to four random faults (operators, muxes, paths) that leave every class of its task healthy, odd seeds in reroute-and-split mode and even seeds in delay-only mode, against the fault-free model
      -

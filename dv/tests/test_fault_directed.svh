@@ -18,9 +18,11 @@
   bit [3:0]    fault_case_req;
   bit          fault_case_req_override;
 
-  // a new environment, program and fault set for the next case
+  // a new environment, program and fault set for the next case; external memory starts empty
+  // like the new model's
   function automatic void fault_case_begin(bit delay_only);
     setup_environment();
+    u_mem.clear_memory();
     fault_case_set = new(views[0]);
     fault_case_prog = new(views[0]);
     fault_case_delay_only = delay_only;
@@ -503,6 +505,7 @@
     fill = -1;
     for (int pass = 0; pass < 3; pass++) begin
       setup_environment();
+      u_mem.clear_memory();
       u_plant.clear();
       one_task_per_core();
       for (int core = 0; core < NUM_CORES; core++) begin

@@ -282,7 +282,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - DR-16
      - passes at the four builds
    * - ``router_empty_map``
-     - straight-line random programs without a repair configuration and with an empty map in either mode: CYCLES equals BUNDLES, INTERLOCK and the hold counters plus one constant on every core and in every run, and the router counters stay zero
+     - straight-line random programs, booted with REPAIR_CFG cleared, with no map written and with an empty map written in either mode: CYCLES equals BUNDLES, INTERLOCK and the hold counters plus one constant on every core and in every run, and the router counters stay zero
      -
      - passes at the four builds
    * - ``router_unrepairable``

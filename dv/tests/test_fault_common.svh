@@ -2,6 +2,7 @@
   pg_fault_set fault_sets[NUM_CORES];
   bit          router_delay_only[NUM_CORES];
   bit          faults_configured = 0;
+  bit          repair_cfg_cleared = 0;
 
   function automatic bit [31:0] repair_reg(int core, int offset);
     return `PG_REG_REPAIR_BASE + `PG_REG_REPAIR_STRIDE * core + offset;
@@ -23,7 +24,10 @@
   // are switched off, so boot keeps the map and the router does all the repair
   task automatic configure_repair();
     bit [31:0] value;
-    if (!faults_configured) return;
+    if (!faults_configured) begin
+      if (repair_cfg_cleared) reg_write(`PG_REG_REPAIR_CFG, 32'h0);
+      return;
+    end
     reg_write(`PG_REG_REPAIR_CFG, 32'h0);
     for (int core = 0; core < NUM_CORES; core++) begin
       pg_fault_set set;

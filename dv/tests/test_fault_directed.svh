@@ -497,8 +497,8 @@
 
   // With an empty map the router adds no cycle: straight-line random programs without control
   // operations take CYCLES = BUNDLES + INTERLOCK + hold cycles + a constant pipeline fill, the
-  // same constant on every core, with no repair configuration and with an empty map written
-  // in either router mode
+  // same constant on every core, with no map written and with an empty map written in either
+  // router mode. Every boot clears REPAIR_CFG, so no self-test runs.
   task automatic test_router_empty_map();
     bit ok;
     int fill;
@@ -518,6 +518,7 @@
         images[core].req[3] = 1'b1;
       end
       faults_configured = 0;
+      repair_cfg_cleared = 1;
       if (pass > 0) fault_sets_empty(pass == 2);
       boot_and_run(BOOT_REGISTERS, ok);
       if (!ok) return;

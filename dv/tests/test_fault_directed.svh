@@ -18,9 +18,11 @@
   bit [3:0]    fault_case_req;
   bit          fault_case_req_override;
 
-  // a new environment, program and fault set for the next case
+  // a new environment, program and fault set for the next case; external memory starts empty
+  // like the new model's
   function automatic void fault_case_begin(bit delay_only);
     setup_environment();
+    u_mem.clear_memory();
     fault_case_set = new(views[0]);
     fault_case_prog = new(views[0]);
     fault_case_delay_only = delay_only;
@@ -495,14 +497,15 @@
 
   // With an empty map the router adds no cycle: straight-line random programs without control
   // operations take CYCLES = BUNDLES + INTERLOCK + hold cycles + a constant pipeline fill, the
-  // same constant on every core, with no repair configuration and with an empty map written
-  // in either router mode
+  // same constant on every core, with no map written and with an empty map written in either
+  // router mode. Every boot clears REPAIR_CFG, so no self-test runs.
   task automatic test_router_empty_map();
     bit ok;
     int fill;
     fill = -1;
     for (int pass = 0; pass < 3; pass++) begin
       setup_environment();
+      u_mem.clear_memory();
       u_plant.clear();
       one_task_per_core();
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -515,6 +518,7 @@
         images[core].req[3] = 1'b1;
       end
       faults_configured = 0;
+      repair_cfg_cleared = 1;
       if (pass > 0) fault_sets_empty(pass == 2);
       boot_and_run(BOOT_REGISTERS, ok);
       if (!ok) return;

@@ -2,7 +2,8 @@
   pg_fault_set fault_sets[NUM_CORES];
   bit          router_delay_only[NUM_CORES];
   bit          faults_configured = 0;
-  bit          repair_cfg_cleared = 0;
+  // host-started boots of tests that are not about boot repair run without self-test and rebinding
+  bit          repair_cfg_cleared = 1;
 
   function automatic bit [31:0] repair_reg(int core, int offset);
     return `PG_REG_REPAIR_BASE + `PG_REG_REPAIR_STRIDE * core + offset;

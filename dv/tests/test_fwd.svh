@@ -163,6 +163,6 @@
       fill_data(images[core], 256, 32'h2000 + core);
       images[core].req[3] = 1'b1;
     end
-    boot_and_run(BOOT_STRAP, ok);
+    boot_and_run(BOOT_FETCH, ok);
     if (ok) compare_all();
   endtask

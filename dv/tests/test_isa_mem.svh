@@ -103,6 +103,6 @@
       ext_write32(SCRATCH_AREA + SCRATCH_STRIDE * core + 256, 32'hCAFE_0000 + core);
       ext_write32(SCRATCH_AREA + SCRATCH_STRIDE * core + 260, 32'h8070_6050);
     end
-    boot_and_run(BOOT_STRAP, ok);
+    boot_and_run(BOOT_FETCH, ok);
     if (ok) compare_all();
   endtask

@@ -48,6 +48,6 @@
     bit ok;
     one_task_per_core();
     for (int core = 0; core < NUM_CORES; core++) images[core].take(build_isa_shift(core));
-    boot_and_run(BOOT_STRAP, ok);
+    boot_and_run(BOOT_FETCH, ok);
     if (ok) compare_all();
   endtask

@@ -81,7 +81,7 @@
     waits = static_waits(kernel_cases[0].prog);
     check(waits == 0, $sformatf("%s: the schedule waits %0d cycles by the latencies of the instruction set", kernel,
                                 waits));
-    boot_and_run(BOOT_STRAP, ok);
+    boot_and_run(BOOT_FETCH, ok);
     if (!ok) return;
     compare_all();
     for (int core = 0; core < NUM_CORES; core++) begin

@@ -49,7 +49,7 @@
       skip_regs[core][9] = 1'b1;
       skip_preds[core][1] = 1'b1;
     end
-    boot_and_run(BOOT_STRAP, ok);
+    boot_and_run(BOOT_FETCH, ok);
     for (int core = 0; core < NUM_CORES; core++)
       check(model.axi_writes[core].size() == 3, $sformatf("model: core %0d made %0d external writes, expected 3", core,
                                                           model.axi_writes[core].size()));

@@ -39,6 +39,15 @@ perf: $(PERF_TABLE)
 	echo "perf: $$failed of $(words $(PERF_RUNS)) runs failed a check, $$missed rows missed a target or did not run, table $<"; \
 	[ $$failed -eq 0 ] && [ $$missed -eq 0 ]
 
+# every self-test, boot repair and firewall run at every build it applies to
+REPAIR_LIST := dv/tests/repair_tests.txt
+repair_runs = $(shell awk '!/^\#/ { for (i = 2; i < NF; i++) if ($$i == "$(1)") print $$1 }' $(REPAIR_LIST))
+REPAIR_RESULTS := $(foreach config,$(DV_CONFIGS),$(foreach run,$(call repair_runs,$(config)),$(DV_BUILD)/sim/$(config)/$(run).result))
+
+.PHONY: test-repair
+test-repair: $(REPAIR_RESULTS)
+	$(call dv_summary,$(REPAIR_RESULTS),repair runs)
+
 # full boot repair of one operator fault per core, from reset release, at the default and the
 # maximal build (the eight-core figure)
 BOOT_REPAIR_RESULTS := $(DV_BUILD)/sim/default/boot_one_fault_each.result $(DV_BUILD)/sim/maximal/boot_one_fault_each.result

@@ -126,6 +126,10 @@
     note($sformatf("model: %s", model.plan_summary()));
     for (int core = 0; core < NUM_CORES; core++)
       failed_cores[core] = model.plan_state[core] == int'(`PG_ST_REPAIR_FAILED) && !model.running[core];
+
+    // the core of an unassigned task stays halted, in whatever state it reported
+    for (int task_index = 0; task_index < images.size(); task_index++)
+      if (model.plan_unassigned[task_index] && !model.running[task_index]) failed_cores[task_index] = 1'b1;
     run_model();
   endtask
 

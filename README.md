@@ -74,6 +74,17 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 The timing figures are from synthesis with ideal clocks and no wires. Place and route has not been run.
 
+Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
+
+| kernel | loop body, slots used, bound | fault-free | worst after engine repair | worst delay-only | 15% target |
+|---|---|---|---|---|---|
+| FIR, 16 taps, 64 outputs | 16 bundles, 84 of 96, accumulators | 297 | 357 (+20.2%, any MAC) | 553 (+86.2%, MAC of units 0 to 3) | missed for the five MAC faults |
+| FIR, 32 taps, 64 outputs | 32 bundles, 156 of 192, accumulators | 573 | 633 (+10.5%, any MAC) | 1,085 (+89.4%, MAC of units 0 to 3) | met |
+| FFT, 32 radix-2 butterflies | 8 bundles, 42 of 48, load-store units | 149 | 180 (+20.8%, shifter of unit 0 or 2) | 214 (+43.6%, ALU of unit 1) | missed for two shifter faults |
+| 2-D DCT, four 8x8 blocks | 22 bundles, 126 of 132, issue slots (twice) | 760 | 825 (+8.6%, ALU of unit 5) | 1,400 (+84.2%, MAC of unit 0 or 1) | met |
+
+The FIR misses come from its read-out bundles, which hold five MAC-class operations, one more than four healthy MAC units can take. The FFT misses come from a bundle that needs both shifters of units 0 and 2 while unit 5, the third shifter, has just issued a load.
+
 ## Known issues
 
 | item | reason |

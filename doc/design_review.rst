@@ -50,22 +50,22 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A fault in a core's only multiplier leaves the engine marking bundles and reporting done, so the core halts at its first MAC after release.
      - serious
      - The local phase checks the core's healthy classes against its task's required classes, and a missing class makes it self-repair failed.
-     - not yet written, self-test and global phase not built (planned: ``boot_single_multiplier``)
+     - ``boot_single_multiplier`` at hetero (the task moves to the spare, then swaps with core 0's task), passing
    * - DR-9
      - A master loses its role between writing a remap entry and finishing the image reload, and the next master finds the remap done and the image torn.
      - serious
      - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. AXI waits count as progress.
-     - not yet written, election and global phase not built (planned: ``boot_master_failure``)
+     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero
    * - DR-10
      - At boot the firewall refuses the self-test's defect-table writes, and a core whose guard declined is never loaded before foreign repair.
      - serious
      - Until it reports, a repair port may write its own fault map, defect-table row and defect record. The master loads a declined core's images before rebinding them.
-     - not yet written, guard, firewall and global phase not built (planned: ``boot_guard_declined``)
+     - ``boot_guard_declined`` (``check_pass`` forced, foreign repair, the host reads every DEFECT row), passing at default and hetero. The repair ports' own writes are checked unrefused in ``firewall``
    * - DR-11
      - A FIR loop that keeps every MAC busy splits every bundle after one MAC fault, and no rebinding can do better than +50%.
      - serious
      - The default mix has spare MAC units beyond what the kernels keep busy, and kernels are reported with the resource that bounds them (see R2-4).
-     - not yet run, router and engine not built (planned: kernel performance run)
+     - ``make perf`` (kernel table of the README), FIR with 32 taps and DCT within 15% for every fault, FIR with 16 taps (any MAC fault, +20.2%) and FFT (shifter of unit 0 or 2, +20.8%) over the limit
    * - DR-12
      - MISRs on the register write port miss the accumulate result and the saturation logic, and random operands take millions of cycles to saturate an accumulator.
      - serious
@@ -105,12 +105,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A data-image load overwrites the defect record.
      - minor
      - The top 256 bytes of each data TCM are reserved for the record.
-     - ``dr19_defect_record``, a known failure at the four builds because the guard that writes MARKER is not built
+     - ``dr19_defect_record``, passing at the four builds. ``selftest_clean`` and the other self-test runs check the whole record after the image load
    * - DR-20
      - The engine judges forwarding by bundle distance and approves placements that the router must then stall.
      - minor
      - The engine models the interlocks.
-     - not yet run, engine not built (planned: FALLBACK_UNMARKED in the kernel performance run)
+     - ``make perf``: FALLBACK_UNMARKED is zero in every kernel and fault case after engine repair
    * - DR-21
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
@@ -135,12 +135,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A core whose self-test never completes reaches the global phase with an empty or partial fault map, and foreign repair rebinds its program for faults it never found.
      - serious
      - A per-core diagnosis-complete flag is set once the fault map is written. A core without it at the barrier, also after a timeout, is set self-repair failed, held halted and its task rebound.
-     - not yet written, self-test and global phase not built (planned: ``boot_diagnosis_incomplete``)
+     - ``boot_diagnosis_incomplete`` (``pattern_enable`` held on core 0 until BARRIER_LIMIT), passing at default and hetero
    * - R2-4
      - With MAC on units 1 to 4, a FIR loop that issues four accumulates per bundle has no twin for a faulty MAC, so every bundle splits.
      - serious
      - A fifth MAC on unit 0 in the default mix. Four accumulators allow at most four accumulates per bundle, so a twin is always free of accumulates. It can take the faulted operation when its slot holds no memory or control operation.
-     - ``r2_default_mix``, passing at the four builds, for the default mix and a bundle of four accumulates. The faulty-MAC case is not yet written, router and engine not built (planned: ``kernel_fir_mac_fault``)
+     - ``r2_default_mix``, passing at the four builds, for the default mix and a bundle of four accumulates. The faulty-MAC case runs in ``make perf``: every MAC fault costs the FIR with 32 taps 10.5% and the one with 16 taps 20.2%, whose read-out bundles hold five MAC-class operations
    * - R2-5
      - After reset the data TCM holds random bits, so a byte store merges into a word that decodes as uncorrectable and is dropped, or is corrected into garbage.
      - serious
@@ -150,4 +150,4 @@ The architecture was reviewed before design work by reviewers who had only the r
      - When the class check comes before the guard, a core that lacks a class for its own task never runs its guard and cannot be master. If no core passes, for example in a one-core cluster whose guard declines, the barrier waits for a master forever.
      - serious
      - The guard runs before the class check, and any core whose guard passed can be master, preferring self-repair done and then the lowest index. With no candidate the tasks are marked unassigned, boot ends and STATUS.ERROR reports it.
-     - not yet written, guard and election not built (planned: ``boot_no_candidate``)
+     - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), passing at default, minimal and hetero

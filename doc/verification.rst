@@ -293,14 +293,14 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the engine alone at 2 to 8 units (below): a rotation with no NOP slot, the two stores of DR-6, random images and fault maps against the permutation invariant and an exhaustive search, and the 1024-bundle time at 6 and 8 units
      - DR-6, DR-21
      - fail, because ``pg_engine`` is a port-list shell. Not in ``make unit`` until the engine is built
-   * - ``selftest_diagnosis``
-     - each single stuck fault on a fault-plant net sets exactly its map bit, or its unit's dependent bits as listed in :doc:`repair`
+   * - ``selftest_operator``, ``selftest_mux_path``, ``selftest_clean`` (``selftest_diagnosis``)
+     - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot: diagnosis sets exactly the bits of :doc:`repair` (a faulty ALU also marks the paths from its unit, a faulty mux the operators of its unit and the paths into its operand, and the paths from its unit for operand A, whose mux carries the value the unit produces), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
      -
-     - not written yet, self-test not built
+     - ``selftest_operator`` passes at default, minimal and hetero, ``selftest_mux_path`` and ``selftest_clean`` at default, minimal and hetero. Maximal runs of the self-test tests are in ``make test-repair`` and were not run
    * - ``boot_one_fault_each``
-     - four cores with one fault each, within 200,000 cycles, defect record intact after the image load
+     - every core with one operator fault that has a twin, 900-bundle random images, boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
      -
-     - not written yet, self-test, router and engine not built
+     - passes at default: BOOT_CYCLES 30,674
    * - ``dr19_defect_record``
      - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19
@@ -309,30 +309,42 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - UNIT_OPS as the host reads it follows the default-mix rule, and a bundle of four accumulates and two loads runs against the model
      - R2-4
      - passes at the four builds
-   * - ``kernel_fir_mac_fault``
-     - FIR kernel with each single MAC fault after engine repair
-     - R2-4
-     - not written yet, engine not built
+   * - ``kernel_fir16``, ``kernel_fir32``, ``kernel_fft``, ``kernel_dct``
+     - the kernels of ``dv/tests/cases`` on every core, fault-free: outputs equal to the model and to the kernel arithmetic computed in the testbench, no interlock or hold cycle, and the same CYCLES on every core
+     - DR-11
+     - passes at default (the kernels are scheduled for six units)
+   * - ``kernel_perf`` (``kernel_fir_mac_fault``)
+     - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair
+     - DR-11, DR-20, R2-4
+     - outside ``make test``. met for FIR with 32 taps (worst +10.5%) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault) and for FFT (+20.8% for the shifters of units 0 and 2). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - ``boot_single_multiplier``
-     - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped
+     - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped with core 0's task. Hosts, REMAP, TASK_STATE, COORD and DEFECT as the model plans them, results as the fault-free model's
      - DR-8
-     - not written yet, self-test and global phase not built
+     - passing
    * - ``boot_guard_declined``
-     - engine check forced to fail, foreign repair, host reads the defect table
+     - ``check_pass`` of the last core forced to 0, foreign repair by the master, the host reads every core's DEFECT row
      - DR-10
-     - not written yet, guard, engine and global phase not built
-   * - ``boot_master_failure``
-     - elected master with its own operator fault. AXI error on the master's transfer and a stalled engine mid-global-phase, re-election and a correct result
+     - passing at default and hetero
+   * - ``boot_master_failure``, ``boot_master_stall``
+     - the first master, with an operator fault of its own, loses its role on an error of its transfer for a moved task, and the second one redoes the step. In the second test the first master's ``step_enable`` is forced to 0 once the global phase began, the watchdog takes the role away and the next candidate redoes the foreign repair
      - DR-9
-     - not written yet, election and global phase not built
+     - pass at default and hetero
    * - ``boot_diagnosis_incomplete``
-     - one core's self-test held until the barrier ends, core held halted and its task rebound
+     - core 0's ``pattern_enable`` held until BARRIER_LIMIT, the core stays halted and its task moves to the spare
      - R2-3
-     - not written yet, self-test and global phase not built
-   * - ``boot_no_candidate``
-     - every guard declined, and the one-core minimal build with a declined guard, boot ends with STATUS.ERROR
+     - passing at default and hetero
+   * - ``boot_no_candidate``, ``boot_all_declined``
+     - no core passes its guard (every self-test held, or every ``check_pass`` forced), every task is unassigned and boot ends with STATUS.DONE and STATUS.ERROR, also on the one-core build
      - R2-6
-     - not written yet, guard and election not built
+     - ``boot_no_candidate`` passes at default, minimal and hetero, ``boot_all_declined`` at default and minimal
+   * - ``boot_axi_errors``
+     - under AXI backpressure and latency: a program image and a data image that fail once in the local phase load on spare cores, and a data image that always fails costs every master its role and leaves its task unassigned
+     -
+     - passes at minimal. Known failure at default and hetero: the cluster does not take a failed core whose task moved as a spare for the next failed task, and the model does, which the specification leaves open
+   * - ``boot_reset_repair``
+     - main reset in the middle of self-test and again during the loads, each followed by a host read in the first cycle after release, then a complete boot repair checked as above
+     -
+     - passes at default
    * - ``axi_err``
      - error responses on a program load, a data load and the task table read, and an error that answers once, with the transfer STATUS and ERR_ADDR, TASK_STATE and the boot status
      -
@@ -341,10 +353,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - address map and DECERR, task windows with a remap write in mid-burst, response order per initiator, streaming rates, and the AXI4 manager against a subordinate that reorders and interleaves read data across IDs and answers with errors
      -
      - passes
-   * - ``xbar_firewall``
-     - every refusal rule of :doc:`interface`, FW_ADDR and FW_INFO
+   * - ``firewall`` (``xbar_firewall``)
+     - every row of the access rights of :doc:`interface` from the host with no boot running, during boot and while the cores run (the model's rights decide), stores of every load-store port into its own and another core's defect record, the register block, its program TCM, another data TCM and external memory, and a boot with self-test whose repair-port writes are all taken. FW_ADDR, FW_INFO with its count and W1C, IRQ_STATUS bit 6, and ECC_STATUS bus errors of the refused stores
      -
-     - not written yet, firewall not built
+     - passes at default, minimal and hetero
    * - ``host`` (``host_port``, part of ``xfer_chains``)
      - reset values and access types of the register block, unused offsets, boot through the task registers, refusal of boot-register writes during boot, KEY rights, events and ``irq_host``, the window into every kind of target, and a descriptor chain from external memory into a data TCM and back
      -
@@ -378,7 +390,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - passes at the four builds. A TAP reset during a debug access is not tested, because the debug module is not built
 
-Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. The kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20), the stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
+Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). The stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
 
 Cover points
 ------------
@@ -465,8 +477,8 @@ Measured targets
      - measured by
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
-     - the kernel performance run
-     - not yet measured, the router and the engine are not built
+     - ``make perf`` (table in ``build/perf/kernels.txt``)
+     - met for FIR with 32 taps (worst +10.5%) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault) and for FFT (+20.8% for the shifters of units 0 and 2). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - zero added cycles with an empty fault map
      - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
@@ -474,8 +486,8 @@ Measured targets
      - the kyupy localization run
      - not yet measured, the self-test unit is not built
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
-     - ``boot_one_fault_each`` in ``make test``
-     - not yet measured, self-test, router and engine are not built
+     - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
+     - 30,674 cycles at default (four cores, one operator fault each, 929-bundle images)
    * - 90% line and branch coverage
      - ``make coverage``
      - not yet measured, the coverage target is not in the Makefile yet

@@ -55,12 +55,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A master loses its role between writing a remap entry and finishing the image reload, and the next master finds the remap done and the image torn.
      - serious
      - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. AXI waits count as progress.
-     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero
+     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero, and ``boot_master_failure`` also at maximal
    * - DR-10
      - At boot the firewall refuses the self-test's defect-table writes, and a core whose guard declined is never loaded before foreign repair.
      - serious
      - Until it reports, a repair port may write its own fault map, defect-table row and defect record. The master loads a declined core's images before rebinding them.
-     - ``boot_guard_declined`` (``check_pass`` forced, foreign repair, the host reads every DEFECT row), passing at default and hetero. The repair ports' own writes are checked unrefused in ``firewall``
+     - ``boot_guard_declined`` (``check_pass`` forced, foreign repair, the host reads every DEFECT row), passing at default, maximal and hetero. The repair ports' own writes are checked unrefused in ``firewall``
    * - DR-11
      - A FIR loop that keeps every MAC busy splits every bundle after one MAC fault, and no rebinding can do better than +50%.
      - serious

@@ -300,11 +300,11 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_one_fault_each``
      - every core with one operator fault that has a twin, 900-bundle random images, boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
      -
-     - passes at default: BOOT_CYCLES 30,674
+     - passes at default (BOOT_CYCLES 30,674) and maximal (39,338)
    * - ``dr19_defect_record``
      - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19
-     - known failure at the four builds, because the guard that writes MARKER is not built
+     - passes at the four builds
    * - ``r2_default_mix``
      - UNIT_OPS as the host reads it follows the default-mix rule, and a bundle of four accumulates and two loads runs against the model
      - R2-4
@@ -324,11 +324,11 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_guard_declined``
      - ``check_pass`` of the last core forced to 0, foreign repair by the master, the host reads every core's DEFECT row
      - DR-10
-     - passing at default and hetero
+     - passes at default, maximal and hetero
    * - ``boot_master_failure``, ``boot_master_stall``
      - the first master, with an operator fault of its own, loses its role on an error of its transfer for a moved task, and the second one redoes the step. In the second test the first master's ``step_enable`` is forced to 0 once the global phase began, the watchdog takes the role away and the next candidate redoes the foreign repair
      - DR-9
-     - pass at default and hetero
+     - ``boot_master_failure`` passes at default, maximal and hetero, ``boot_master_stall`` at default and hetero
    * - ``boot_diagnosis_incomplete``
      - core 0's ``pattern_enable`` held until BARRIER_LIMIT, the core stays halted and its task moves to the spare
      - R2-3
@@ -487,7 +487,7 @@ Measured targets
      - not yet measured, the self-test unit is not built
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
-     - 30,674 cycles at default (four cores, one operator fault each, 929-bundle images)
+     - met: 30,674 cycles at default (four cores, one operator fault each, 929-bundle images) and 39,338 at maximal (eight cores)
    * - 90% line and branch coverage
      - ``make coverage``
      - not yet measured, the coverage target is not in the Makefile yet

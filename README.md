@@ -68,7 +68,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | unit testbench runs passing | 9 of 9 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 4 minutes | ten minutes | `.ci/run` |
 | mutants (30 one-line faults) | 23 killed, 7 proved equivalent (four at reduced sizes), none waived | every row killed or proved, at most two waived | `make mutants` |
-| fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself (boot repair of four faulty cores within 200,000 is not measured) | `make test-boot_cycles-default` |
+| fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself | `make test-boot_cycles-default` |
+| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 30,674 cycles with 4 cores, 39,338 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +336 ps, 70,129 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +479, IF2 +939, ID +1122, RR +1122, EX1 +336, EX2 +356, load-store unit +352 ps | no negative slack | `make synth-core` |
 

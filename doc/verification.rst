@@ -356,7 +356,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``firewall`` (``xbar_firewall``)
      - every row of the access rights of :doc:`interface` from the host with no boot running, during boot and while the cores run (the model's rights decide), stores of every load-store port into its own and another core's defect record, the register block, its program TCM, another data TCM and external memory, and a boot with self-test whose repair-port writes are all taken. FW_ADDR, FW_INFO with its count and W1C, IRQ_STATUS bit 6, and ECC_STATUS bus errors of the refused stores
      -
-     - passes at default, minimal and hetero
+     - passes at the four builds
    * - ``host`` (``host_port``, part of ``xfer_chains``)
      - reset values and access types of the register block, unused offsets, boot through the task registers, refusal of boot-register writes during boot, KEY rights, events and ``irq_host``, the window into every kind of target, and a descriptor chain from external memory into a data TCM and back
      -

@@ -83,7 +83,6 @@ module pg_router_formal #(
   always @(posedge clk) started <= 1'b1;
   assign rst_n = started;
 
-  // ---------------------------------------------------------------------
   // bundle tracking
 
   logic [NU-1:0] slot_issued_now;
@@ -164,7 +163,6 @@ module pg_router_formal #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // decode's contract
 
   logic contract;
@@ -190,6 +188,12 @@ module pg_router_formal #(
           slot_acc_read_index[s*2+:2] != slot_acc_write_index[s*2+:2])
         contract = 1'b0;
       if (slot_store[s] && (slot_register_write[s] || slot_acc_write[s])) contract = 1'b0;
+      // every store reads both operands and every load operand A only, so two stores, or two
+      // loads, have the same capability
+      for (int t = 0; t < NU; t++)
+      if ((slot_store[s] && slot_store[t] || slot_load[s] && slot_load[t]) &&
+          static_capable[s*NU+:NU] != static_capable[t*NU+:NU])
+        contract = 1'b0;
       for (int t = 0; t < NU; t++)
       if (s != t && slot_acc_write[s] && slot_acc_write[t] &&
             slot_acc_write_index[s*2+:2] == slot_acc_write_index[t*2+:2])
@@ -236,7 +240,6 @@ module pg_router_formal #(
     if (bundle_valid && issued_reg == '0 && own_write_after_load) assume (interlock);
   end
 
-  // ---------------------------------------------------------------------
   // properties
 
   function automatic logic at_most_one(logic [NU-1:0] bits);

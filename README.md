@@ -68,11 +68,23 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | unit testbench runs passing | 9 of 9 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 4 minutes | ten minutes | `.ci/run` |
 | mutants (30 one-line faults) | 23 killed, 7 proved equivalent (four at reduced sizes), none waived | every row killed or proved, at most two waived | `make mutants` |
-| fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself (boot repair of four faulty cores within 200,000 is not measured) | `make test-boot_cycles-default` |
+| fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself | `make test-boot_cycles-default` |
+| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 30,674 cycles with 4 cores, 39,338 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +336 ps, 70,129 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +479, IF2 +939, ID +1122, RR +1122, EX1 +336, EX2 +356, load-store unit +352 ps | no negative slack | `make synth-core` |
 
 The timing figures are from synthesis with ideal clocks and no wires. Place and route has not been run.
+
+Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
+
+| kernel | loop body, slots used, bound | fault-free | worst after engine repair | worst delay-only | 15% target |
+|---|---|---|---|---|---|
+| FIR, 16 taps, 64 outputs | 16 bundles, 84 of 96, accumulators | 297 | 357 (+20.2%, any MAC) | 553 (+86.2%, MAC of units 0 to 3) | missed for the five MAC faults |
+| FIR, 32 taps, 64 outputs | 32 bundles, 156 of 192, accumulators | 573 | 633 (+10.5%, any MAC) | 1,085 (+89.4%, MAC of units 0 to 3) | met |
+| FFT, 32 radix-2 butterflies | 8 bundles, 42 of 48, load-store units | 149 | 180 (+20.8%, shifter of unit 0 or 2) | 214 (+43.6%, ALU of unit 1) | missed for two shifter faults |
+| 2-D DCT, four 8x8 blocks | 22 bundles, 126 of 132, issue slots (twice) | 760 | 825 (+8.6%, ALU of unit 5) | 1,400 (+84.2%, MAC of unit 0 or 1) | met |
+
+The FIR misses come from its read-out bundles, which hold five MAC-class operations, one more than four healthy MAC units can take. The FFT misses come from a bundle that needs both shifters of units 0 and 2 while unit 5, the third shifter, has just issued a load.
 
 ## Known issues
 

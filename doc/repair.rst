@@ -202,7 +202,7 @@ Every unit that takes part in a session must end with the session's expected sig
    * - FMAP_PATH_c, operand *k*, producer *p*, path *q*
      - session 5 + 4p + 2q + k, consumer *c*
 
-A faulty mux also fails the operator sessions of its unit and the path sessions into its operand, and a faulty ALU on unit *p* fails the path sessions from *p*. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator shows only in its own operator session, so it is localized to operator and unit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
+A faulty mux also fails the operator sessions of its unit and the path sessions into its operand. A faulty ALU on unit *p*, or a faulty operand-A mux on unit *p*, fails the path sessions from *p*, because the producer's MOV passes both. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator shows only in its own operator session, so it is localized to operator and unit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
 
 ``make diagnosis`` measures the localization outside CI. It synthesizes the ALU, shifter and multiply-accumulate modules to ASAP7 cells, models every cell by its gate structure (checked against its Liberty function), and collapses the stuck-at faults on every line by gate equivalence. kyupy then simulates each collapsed fault under the self-test's own pattern sequence, which the signature generator lists, and a fault counts as localized when the signature of its operator's session differs from the fault-free one. Faults on gates that reach no output, such as the unused carry of an adder cell, count as missed. The ACCRD shift and clamp and the test accumulator multiplexers sit in ``pg_unit`` outside the operator modules and are not part of the measured netlists.
 
@@ -288,7 +288,7 @@ Global phase
 The master's transfer controller and engine do the work, and other cores stay halted.
 
 1. Foreign repair, for each task whose core's guard declined, in task order. If a class that the task requires is not healthy on that core, the core is set self-repair failed and the task goes to step 2. Otherwise the master loads the task's images into that core and rebinds its program with that core's fault map, and the core becomes self-repair done.
-2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
+2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 

@@ -190,7 +190,8 @@
         partner = -1;
         other = NO_TASK;
         for (int core = 0; core < num_cores && host < 0; core++)
-          if (core_task_now[core] == NO_TASK && core != failed && can_host(core, task_index)) host = core;
+          if (core_task_now[core] == NO_TASK && core != failed && plan_state[core] != ST_REPAIR_FAILED &&
+              can_host(core, task_index)) host = core;
         if (host < 0)
           for (int core = 0; core < num_cores && partner < 0; core++) begin
             if (core == failed || core_task_now[core] == NO_TASK || plan_state[core] != ST_REPAIR_DONE) continue;

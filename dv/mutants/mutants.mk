@@ -13,7 +13,7 @@ MUTANT_ROUTER_RUNS := router_reroute router_two_faults router_split_memory_order
 mutant-core: $(foreach run,$(MUTANT_CORE_RUNS),test-$(run)-default)
 mutant-lsu: unit-lsu-1 $(foreach run,$(MUTANT_LSU_RUNS),test-$(run)-default)
 mutant-interconnect: unit-xbar-1 test-smoke-default test-multicore-default
-mutant-cluster: unit-coord-1 $(foreach run,$(MUTANT_CLUSTER_RUNS),test-$(run)-default)
+mutant-cluster: $(foreach run,$(MUTANT_CLUSTER_RUNS),test-$(run)-default) unit-coord-1
 mutant-router: $(foreach run,$(MUTANT_ROUTER_RUNS),test-$(run)-default)
 mutant-selftest: unit-selftest-1 unit-selftest2-1 unit-selftestmix-1 test-dr19_defect_record-default
 mutant-engine: unit-engine6-1 unit-engine8-1 unit-engine3-1

@@ -54,4 +54,20 @@
     check(value[11:8] == 4'(spares), $sformatf("COORD.SPARES %0d, expected %0d", value[11:8], spares));
     check(value[6:4] == 3'd4, $sformatf("COORD.PHASE %0d, expected 4 (released)", value[6:4]));
     if (ok) compare_all();
+
+    // interrupt status after a clean boot, and irq_host as the AND of status and enable
+    reg_read(`PG_REG_IRQ_STATUS, value);
+    check(value[0] && !value[1], $sformatf("IRQ_STATUS 0x%08h after a clean boot, expected DONE without ERROR",
+                                           value));
+    reg_write(`PG_REG_IRQ_ENABLE, 32'h0);
+    repeat (4) @(posedge clk);
+    check(irq_host === 1'b0, "irq_host high with IRQ_ENABLE clear");
+    reg_write(`PG_REG_IRQ_ENABLE, 32'h1);
+    repeat (4) @(posedge clk);
+    check(irq_host === 1'b1, "irq_host low with IRQ_STATUS.DONE enabled");
+    reg_write(`PG_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    repeat (4) @(posedge clk);
+    reg_read(`PG_REG_IRQ_STATUS, value);
+    check(value == 32'h0, $sformatf("IRQ_STATUS 0x%08h after clearing every bit", value));
+    check(irq_host === 1'b0, "irq_host high with IRQ_STATUS clear");
   endtask

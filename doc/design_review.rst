@@ -40,7 +40,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - An engine rotation through units 4 and 5 exchanges two stores to one word, so memory keeps the wrong value although the bundle is a permutation.
      - serious
      - The engine never exchanges two stores and marks such a bundle. The router never exchanges them either.
-     - the router side by ``router_split_memory_order`` (two stores to one word behind a faulty result path, in both modes), passing. The engine side is not yet written, engine not built (planned: ``engine_store_pair``)
+     - the router side by ``router_split_memory_order`` (two stores to one word behind a faulty result path, in both modes), passing. The engine side by the ``engine_store_pair`` case of ``unit-engine2-1`` to ``unit-engine8-1``, passing
    * - DR-7
      - With two MACs faulty, a bundle of three MACs needs two extra issue cycles, and at 8 units a fourth issue cycle would read its own bundle's results.
      - serious
@@ -115,7 +115,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - not yet written, engine not built (planned: ``engine_time``, boot repair cycles at 8 units)
+     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,671 and 6,604 cycles) and ``make boot-repair-cycles`` at eight cores (39,338 cycles), passing
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor

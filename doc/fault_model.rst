@@ -88,7 +88,7 @@ A compare's flag is bit 0 of ``alu_result``, so an ALU fault that reaches bit 0 
 Further testbench nets
 ----------------------
 
-The checkers read these nets, and a few tests force them, besides the observation points of :doc:`verification`. The current RTL has no engine.
+The checkers read these nets, and a few tests force them, besides the observation points of :doc:`verification`.
 
 .. list-table::
    :header-rows: 1

@@ -490,8 +490,8 @@ Measured targets
      - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
    * - 98% of collapsed stuck-at faults in the unit operators localized to operator and unit
-     - the kyupy localization run
-     - not yet measured, the self-test unit is not built
+     - ``make diagnosis``
+     - missed: 13,000 of 15,618 collapsed faults (83.2%) in the synthesized ALU, shifter and MAC
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
      - met: 30,674 cycles at default (four cores, one operator fault each, 929-bundle images) and 39,338 at maximal (eight cores)

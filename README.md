@@ -2,27 +2,29 @@
 
 Pergola-DSP is a cluster of VLIW DSP cores written in Verilog-2005. Each core issues one bundle of six 32-bit operations per cycle (two to eight in general) through a seven-stage pipeline, and the cluster runs from one 400 MHz clock on the ASAP7 reference flow. The cluster boots itself from a task table in external memory: it loads every core's program and data over a 128-bit AXI4 manager and releases the cores at their entry bundles.
 
-The architecture is built to find permanent datapath faults at boot and work around them (self-test, a fault-aware router, a program rebinding engine and cluster-level task remapping). Those repair units are specified in `doc/repair.rst` and are not built yet. See the known issues below.
+The cluster finds permanent datapath faults at boot and works around them. A self-test unit in every core drives each operator, read-port mux and forwarding path through the real pipeline and writes the core's fault map. A fault-aware router in decode keeps every operation away from faulty elements in the same cycle, by rerouting one operation to an idle unit or splitting the bundle. A program rebinding engine rewrites each program image once so that the router has little left to do, and a repair coordinator elects a repair master that repairs the cores that could not repair themselves and moves their tasks to spare cores. The repair method is specified in `doc/repair.rst`.
 
 ```
                      s_axil (host)                     jtag
                           |                              |
               +-----------+-----------+            +-----+-----+
-              | register block, boot  |            |    TAP    |
+              | register block, repair|            |    TAP    |
               | coordinator, host port|            +-----------+
               +-----------+-----------+
                           |
    +----------------------+---------------------------------------+
-   |   crossbar, 128 bits, address map, task-to-core remap table  |
+   | crossbar, 128 bits, region firewall, address map, remap table|
    +-----+--------------+-----------------+--------------+--------+
          |              |                 |              |
    +-----+-----+  +-----+-----+     +-----+-----+  +-----+--------+
    |  core 0   |  |  core 1   | ... | core N-1  |  | AXI4 manager |--> m_axi
    | + transfer|  | + transfer|     | + transfer|  +--------------+
+   | + engine  |  | + engine  |     | + engine  |
    +-----------+  +-----------+     +-----------+
 
-   core: program TCM -> IF1 IF2 ID -> RR -> EX1 EX2 EX3 (six units,
+   core: program TCM -> IF1 IF2 ID (router) -> RR -> EX1 EX2 EX3 (six units,
          forwarding network) -> two load-store units -> data TCM, 4 SECDED banks
+         self-test unit with one MISR per unit, fault map from the register block
 ```
 
 ## Features
@@ -34,6 +36,12 @@ The architecture is built to find permanent datapath faults at boot and work aro
 - Program TCM of 1024 bundles per core with an external port.
 - Crossbar over all TCM windows, the register block and external memory, with task windows through the remap table; AXI4 manager with bursts and several IDs; AXI4-Lite host port with a window into the cluster map (`doc/interface.rst`).
 - Descriptor-driven transfer controller per core and a boot coordinator that fetches the task table and loads every core.
+- Fault map per core with a bit per operator, read-port mux and forwarding path (`doc/fault_model.rst`), written by diagnosis or by the host.
+- Fault-aware router in decode: static capability in IF2, same-cycle reroute of one operation to an idle unit, split bundles over as many issue cycles as needed with operands captured at the original read, memory and accumulator order kept, waits for faulty forwarding paths, delay-only mode, and a precise exception for an operation that no unit can run (`doc/repair.rst`).
+- Self-test and diagnosis: 37 sessions of corner and pseudo-random patterns through the pipeline, a 40-bit MISR per unit, expected signatures from a table generated from the reference model, and a defect record in the top 256 bytes of each data TCM.
+- Program rebinding engine per core: breadth-first search of the rebinding graph with rotations, forwarding and interlock checks against the previous bundles as rewritten, no exchange of two stores, fallback marks for bundles it cannot fix, and a known-answer check for the guard.
+- Repair coordinator: local phase on all cores in parallel (self-test, guard with key sequence, class check, load, rebinding), barrier with a time limit, election of a repair master, foreign repair of declined cores, task rebinding to a spare core or a swap partner, a progress watchdog with re-election, and release with each core's ENTRY written.
+- Region firewall in every crossbar initiator and on the host's register path, with repair privileges granted by the coordinator and refusals logged in FW_ADDR and FW_INFO.
 - IEEE 1149.1 TAP with IDCODE and BYPASS.
 
 Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix). The register header for software is `include/pg_regs.h`.
@@ -56,7 +64,19 @@ The test command, which CI runs, is
 make -j"$(nproc)" ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the four shipped builds), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds) `test` (unit testbenches and the top-level suite at the four builds) and `mutants-ci` (the mutant rows of the units marked in `dv/mutants/units.tsv`). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`) and `make unit-lsu-1`. `make test-verilator` runs the same top-level tests compiled by Verilator. `make synth-core` synthesizes one core at the default build and times it at the ASAP7 slow corner. `make mutants` runs the mutant table.
+It runs `lint` (Verilator -Wall and slang on the four shipped builds), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds) `test` (unit testbenches and the top-level suite at the four builds) and `mutants-ci` (the mutant rows of the units marked in `dv/mutants/units.tsv`). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`) and `make unit-lsu-1`. `make mutants` runs the mutant table.
+
+Outside CI:
+
+| target | what it does |
+|---|---|
+| `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
+| `make formal` | proofs of the router's properties at two, three and four units, and of the static capability at two to eight units (`dv/formal`) |
+| `make perf` | the kernels at the default build, fault-free and under every single operator fault with a twin, after engine repair and delay-only |
+| `make boot-repair-cycles` | full boot repair with one operator fault on every core, at four and eight cores |
+| `make test-repair` | every self-test, boot-repair and firewall run at every build (`dv/tests/repair_tests.txt`) |
+| `make diagnosis` | localization of collapsed stuck-at faults in the synthesized unit operators by the self-test patterns, with kyupy (installed when missing) |
+| `make selftest-signatures` | regenerates the expected-signature table `rtl/core/pg_selftest_signatures.v` from the reference model |
 
 The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1, 2, 32), maximal (8, 8, 64) and heterogeneous (3 cores, 4 units, 32 registers, core 1 with a single multiplier).
 
@@ -90,15 +110,17 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 
 | item | reason |
 |---|---|
-| self-test and diagnosis, fault map, fault-aware router, program rebinding engine, task rebinding, election, global repair phase | not built yet, so no fault is repaired and the performance, localization and boot-repair targets are not measured |
-| region firewall, repair privilege and key sequence, interrupt controller, debug module | not built yet: the `host` runs fail on REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, IRQ_ROUTE, FW_ADDR, FW_INFO and on writes that the firewall would refuse (listed in `dv/known_failures.txt`) |
-| AXI error during a program load | the task is not rebound to a spare core, because task rebinding is not built; boot ends with STATUS.ERROR (`axi_err` runs at default, maximal and heterogeneous builds listed in `dv/known_failures.txt`) |
-| defect record | written by diagnosis, which is not built, so `dr19_defect_record` fails at every build where it checks the record marker |
-| fallback marks | the mark bits are held and cleared by program TCM writes, but nothing sets them yet |
-| barrier time-out | a core that never halts or a transfer that never ends keeps boot waiting |
-| ENTRY register at release | the coordinator starts each core at its task's entry bundle but does not write that bundle into the core's ENTRY register |
-| halt request | CTRL.HALT waits for a boundary outside delay slots, and the address of the bundle waiting in decode is not kept for a later resume |
-| CORE CTRL START and HALT, host writes to a running core's program TCM, interrupts | not exercised by any test yet |
-| crossbar | an initiator that stops in the middle of a write burst keeps its target locked, and no assertion checks forward progress (only the testbench watchdogs do) |
-| coverage, formal proofs, place and route, equivalence checking, gate-level simulation | not run yet |
+| self-test localization | `make diagnosis` localizes 83.2% of the 15,618 collapsed stuck-at faults of the synthesized ALU, shifter and MAC to operator and unit, against the target of 98%. The misses sit in immediate-operand and opcode decode logic that the specified patterns never select, in the shifter's amount selection, and in 276 MAC faults, and 77 faults on gates that reach no output count as missed |
+| kernel performance | the 16-tap FIR and the FFT miss the 15% target after engine repair (table above) |
+| interrupt controller, debug module | not built: `irq_in` reaches no core, the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`), and the TAP's DEBUG instruction has no effect |
+| halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |
+| CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |
+| transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
+| self-test start | the self-test unit accepts a start while its core runs, and no assertion checks the halted rule |
+| engine at basic-block entries | loop bodies are rebound for the conservative case, but branch targets and a load read at distance three by the third bundle of a block are left to the router |
+| delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
+| testbench under Verilator | the build of the top-level testbench with the fault plant did not finish within 25 minutes, so `make test-verilator` is not run, and line and branch coverage is not measured |
+| TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
+| router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
+| coverage, place and route, equivalence checking, gate-level simulation | not run yet |
 | OpenOCD test of the TAP | not written yet |

@@ -3,7 +3,7 @@ Repair
 
 Repair works at two levels, following the thesis on hierarchical software-based repair of VLIW multicore systems (chapters 4 and 5). Inside a core, the fault-aware router in ID keeps operations away from faulty elements from cycle to cycle, and the program rebinding engine rewrites a program image once so that the router has nothing left to do. Across the cluster, the repair coordinator runs self-test and local repair on all cores, elects a repair master, and lets it repair the cores that could not repair themselves or move their tasks to other cores.
 
-This chapter specifies the target. The current RTL contains the repair coordinator with all of its phases, and each section below states what of the other units is built.
+This chapter specifies the repair hardware, which the current RTL contains in full.
 
 Capability rule
 ---------------

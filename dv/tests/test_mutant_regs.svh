@@ -70,4 +70,15 @@
     reg_read(`PG_REG_IRQ_STATUS, value);
     check(value == 32'h0, $sformatf("IRQ_STATUS 0x%08h after clearing every bit", value));
     check(irq_host === 1'b0, "irq_host high with IRQ_STATUS clear");
+
+    // after a reset without a boot, no core reports diagnosis, guard or port results
+    boot_auto <= 1'b0;
+    reset_cluster();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      reg_read(`PG_REG_REPAIR_BASE + `PG_REG_REPAIR_STRIDE * core + `PG_REP_DEFECT, value);
+      check(value[11:8] == 4'h0, $sformatf("core %0d DEFECT 0x%08h after reset, flags 11:8 must be clear", core,
+                                           value));
+    end
+    reg_read(`PG_REG_IRQ_STATUS, value);
+    check(value == 32'h0, $sformatf("IRQ_STATUS 0x%08h after reset", value));
   endtask

@@ -90,8 +90,10 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | mutants (30 one-line faults) | 23 killed, 7 proved equivalent (four at reduced sizes), none waived | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself | `make test-boot_cycles-default` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 30,674 cycles with 4 cores, 39,338 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
-| one core, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +336 ps, 70,129 cells | no negative slack | `make synth-core` |
-| one core, worst path by stage (endpoint group), slack | IF1 +479, IF2 +939, ID +1122, RR +1122, EX1 +336, EX2 +356, load-store unit +352 ps | no negative slack | `make synth-core` |
+| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +265 ps, 94,478 cells | no negative slack | `make synth-core` |
+| one core, worst path by stage (endpoint group), slack | IF1 +335, IF2 +404, ID +444, RR +982, EX1 +272, EX2 +265, load-store unit +347 ps | no negative slack | `make synth-core` |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +217 ps (EX2 of core 0, forwarding select into the predicate file), 599,160 cells of which 48 RAM macros, no unit negative | no negative slack | `make synth` |
+| one engine, 6 and 8 units, slow corner, 2.5 ns | +948 ps, 17,222 cells; +647 ps, 25,297 cells | no negative slack | `make synth-engine` |
 
 The timing figures are from synthesis with ideal clocks and no wires. Place and route has not been run.
 

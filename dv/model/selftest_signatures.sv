@@ -1,6 +1,7 @@
 // Generator of the self-test signature table and pattern listing, from the reference model's
 // operator functions. +OUT=FILE writes the Verilog table, +PATTERNS=FILE lists every operator
-// pattern as session, index, operation code, a, b, z, T before and MISR input.
+// pattern as session, index, op, fn, select (condition or shift amount), operand a, operand b,
+// immediate, test accumulator load, test accumulator before the pattern and MISR input.
 module selftest_signatures;
 
   import pg_isa_pkg::*;
@@ -8,7 +9,9 @@ module selftest_signatures;
 
   localparam int Sessions = `PG_SESSIONS_MAX;
   localparam int CornerPatterns = `PG_CORNER_PATTERNS;
+  localparam int WalkPatterns = `PG_WALK_PATTERNS;
   localparam int RandomPatterns = `PG_RANDOM_PATTERNS;
+  localparam int OperatorPatterns = CornerPatterns + WalkPatterns + RandomPatterns;
   localparam int PortPatterns = `PG_PORT_PATTERNS;
 
   localparam bit [31:0] CornerV[8] = '{
@@ -40,6 +43,10 @@ module selftest_signatures;
 
   function automatic bit [31:0] lfsr_step(bit [31:0] s);
     return (s << 1) ^ (s[31] ? `PG_LFSR_TAPS : 32'd0);
+  endfunction
+
+  function automatic bit [31:0] signed_right(bit [31:0] value, bit [4:0] amount);
+    return $unsigned($signed(value) >>> amount);
   endfunction
 
   function automatic bit [39:0] misr_step(bit [39:0] m, bit [39:0] in);
@@ -75,43 +82,77 @@ module selftest_signatures;
     return (shifted > 40'sh00_7FFF_FFFF) || (shifted < -40'sh00_8000_0000);
   endfunction
 
-  function automatic bit [39:0] alu_pattern(bit [31:0] a, bit [31:0] b, bit [31:0] z,
-                                            output int code);
+  // one listed operator pattern: netlist inputs as applied, test accumulator before, MISR input
+  typedef struct {
+    int op;
+    int fn;
+    int select;
+    bit [31:0] a;
+    bit [31:0] b;
+    bit [31:0] imm;
+  } applied_t;
+
+  function automatic bit [39:0] alu_pattern(bit [31:0] a, bit [31:0] b, bit [31:0] z, bit walk,
+                                            output applied_t applied);
+    int op;
+    int fn;
     int cond;
-    code = int'(z[3:0]);
-    if (code <= FN_MOV) return {8'h00, alu_rr(code, a, b)};
-    if (code == 11) return {8'h00, b[15:0], a[15:0]};
-    cond = int'(z[6:4]);
+    bit [31:0] second;
+    bit [31:0] r;
+    op = int'(z[2:0]);
+    if (walk) op = z[0] ? ALU_CMPI : ALU_CMP;
+    fn = int'(z[6:3]);
+    if (fn > FN_MOV) fn = fn - 5;
+    cond = int'(z[9:7]);
     if (cond >= 6) cond = cond - 2;
-    code = 16 + cond;
-    return {39'd0, compare(cond, a, b)};
+    applied = '{op, fn, 0, a, b, ~b};
+    if (op != ALU_RR && op != ALU_CMP) applied = '{op, fn, 0, a, ~b, b};
+    if (op == ALU_CMP || op == ALU_CMPI) applied.select = cond;
+    second = b;
+    case (op)
+      ALU_RR: r = alu_rr(fn, a, second);
+      ALU_ADDI: r = alu_rr(FN_ADD, a, second);
+      ALU_MOVI: r = second;
+      ALU_MOVHI: r = {second[15:0], a[15:0]};
+      ALU_CMP, ALU_CMPI: r = 32'(compare(cond, a, second));
+      ALU_ANDI: r = alu_rr(FN_AND, a, second);
+      default: r = alu_rr(FN_OR, a, second);
+    endcase
+    return {8'h00, r};
   endfunction
 
   function automatic bit [39:0] shift_pattern(bit [31:0] a, bit [31:0] b, bit [31:0] z,
-                                              output int code);
+                                              output applied_t applied);
     int amount;
+    int fn;
     amount = int'(b[4:0]);
-    code   = int'(z[2:0]);
-    if (code <= SFN_SSHL)
-      return {code == SFN_SSHL && sshl_saturates(a, amount), 7'd0, shift(code, a, amount)};
-    return {sat_clamps(a, amount), 7'd0, saturate(a, amount)};
+    fn = int'(z[2:0]);
+    if (fn > SFN_SSHL) begin
+      applied = '{SHIFT_SAT, 0, amount, a, 32'(~b[4:0]), 0};
+      return {sat_clamps(a, amount), 7'd0, saturate(a, amount)};
+    end
+    if (z[3]) applied = '{SHIFT_RI, fn, amount, a, 32'(~b[4:0]), 0};
+    else applied = '{SHIFT_RR, fn, int'(~b[4:0]), a, 32'(b[4:0]), 0};
+    return {fn == SFN_SSHL && sshl_saturates(a, amount), 7'd0, shift(fn, a, amount)};
   endfunction
 
   function automatic bit [39:0] mac_pattern(bit [31:0] a, bit [31:0] b, bit [31:0] z,
-                                            inout bit [39:0] t, output int code);
+                                            inout bit [39:0] t, output applied_t applied);
     bit [39:0] p;
     bit [31:0] r;
     bit f;
+    int op;
     int fn;
     int shamt;
     fn = int'(z[2:0]);
     shamt = int'(z[10:6]);
-    code = int'(z[5:3]);
-    if (code >= 6) code = MAC_MAC;
+    op = int'(z[5:3]);
+    if (op >= 6) op = MAC_MAC;
+    applied = '{op, fn, (op == MAC_ACCRD) ? shamt : 0, a, b, 0};
     p = product(fn, a, b);
     r = p[31:0];
     f = 1'b0;
-    case (code)
+    case (op)
       MAC_MUL:  ;
       MAC_MAC:  t = t + p;
       MAC_MSU:  t = t - p;
@@ -137,9 +178,9 @@ module selftest_signatures;
     bit [39:0] t;
     bit [39:0] t_before;
     bit [39:0] in;
-    int code;
+    applied_t applied;
     t = '0;
-    for (int j = 0; j < CornerPatterns + RandomPatterns; j++) begin
+    for (int j = 0; j < OperatorPatterns; j++) begin
       x = draw();
       y = draw();
       z = draw();
@@ -147,27 +188,36 @@ module selftest_signatures;
         a = CornerV[j%8];
         b = CornerV[(j>>3)%8];
         if (session == `PG_SESSION_MAC) t = CornerW[z[15:13]];
+      end else if (j < CornerPatterns + WalkPatterns && session == `PG_SESSION_ALU) begin
+        a = x;
+        b = x ^ (32'd1 << j[4:0]);
+      end else if (j < CornerPatterns + WalkPatterns && session == `PG_SESSION_SHIFT) begin
+        a = signed_right(x, (z[2:0] > 3'd4) ? ~y[4:0] : y[4:0]) ^ (32'd1 << j[4:0]);
+        b = y;
       end else begin
         a = x;
         b = y;
       end
       t_before = t;
       case (session)
-        `PG_SESSION_ALU: in = alu_pattern(a, b, z, code);
-        `PG_SESSION_SHIFT: in = shift_pattern(a, b, z, code);
-        default: in = mac_pattern(a, b, z, t, code);
+        `PG_SESSION_ALU: in = alu_pattern(a, b, z, j >= CornerPatterns && j < CornerPatterns + WalkPatterns, applied);
+        `PG_SESSION_SHIFT: in = shift_pattern(a, b, z, applied);
+        default: in = mac_pattern(a, b, z, t, applied);
       endcase
       misr = misr_step(misr, in);
       if (patterns_file != 0)
         $fdisplay(
             patterns_file,
-            "%0d %0d %0d %08h %08h %08h %010h %010h",
+            "%0d %0d %0d %0d %0d %08h %08h %08h %0d %010h %010h",
             session,
             j,
-            code,
-            a,
-            b,
-            z,
+            applied.op,
+            applied.fn,
+            applied.select,
+            applied.a,
+            applied.b,
+            applied.imm,
+            session == `PG_SESSION_MAC && j < CornerPatterns,
             t_before,
             in
         );

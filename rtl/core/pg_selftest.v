@@ -54,7 +54,9 @@ module pg_selftest #(
   localparam SESSION_W = 6;
   localparam PATTERN_W = 12;
   localparam [SESSION_W-1:0] LAST_SESSION = `PG_SESSIONS_MAX - 1;
-  localparam [PATTERN_W-1:0] OPERATOR_PATTERNS = `PG_CORNER_PATTERNS + `PG_RANDOM_PATTERNS;
+  localparam [PATTERN_W-1:0] CORNER_END = `PG_CORNER_PATTERNS;
+  localparam [PATTERN_W-1:0] WALK_END = `PG_CORNER_PATTERNS + `PG_WALK_PATTERNS;
+  localparam [PATTERN_W-1:0] OPERATOR_PATTERNS = WALK_END + `PG_RANDOM_PATTERNS;
   localparam [PATTERN_W-1:0] PORT_PATTERNS = `PG_PORT_PATTERNS;
   localparam [2:0] DRAIN_CYCLES = 3'd6;
 
@@ -129,8 +131,9 @@ module pg_selftest #(
   pg_selftest_pattern u_pattern (
       .state(lfsr_reg),
       .operator(operator),
-      .corner(pattern_reg < `PG_CORNER_PATTERNS),
-      .corner_index(pattern_reg[5:0]),
+      .corner(pattern_reg < CORNER_END),
+      .walk((pattern_reg >= CORNER_END) && (pattern_reg < WALK_END)),
+      .pattern_index(pattern_reg[5:0]),
       .next_state(lfsr_next),
       .value(pattern_value),
       .operand_a(pattern_a),

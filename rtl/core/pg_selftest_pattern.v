@@ -4,14 +4,15 @@ module pg_selftest_pattern (
     input  wire [          31:0] state,
     input  wire [           1:0] operator,
     input  wire                  corner,
-    input  wire [           5:0] corner_index,
+    input  wire                  walk,
+    input  wire [           5:0] pattern_index,
     output wire [          31:0] next_state,
     output wire [          31:0] value,
-    output wire [          31:0] operand_a,
-    output wire [          31:0] operand_b,
+    output reg  [          31:0] operand_a,
+    output reg  [          31:0] operand_b,
     output reg  [`PG_SLOT_W-1:0] slot,
     output reg                   writes_register,
-    output wire [          31:0] immediate,
+    output reg  [          31:0] immediate,
     output wire                  acc_load,
     output reg  [ `PG_ACC_W-1:0] acc_value
 );
@@ -61,45 +62,84 @@ module pg_selftest_pattern (
     endcase
   end
 
-  assign operand_a = corner ? corner_v(corner_index[2:0]) : x;
-  assign operand_b = corner ? corner_v(corner_index[5:3]) : y;
-  assign acc_load  = corner && (operator == `PG_OPERATOR_MAC);
+  assign acc_load = corner && (operator == `PG_OPERATOR_MAC);
 
-  // movhi takes b's low half as its immediate
-  assign immediate = {16'd0, operand_b[15:0]};
-
-  // operation from z
-  wire [2:0] compare_cond = (z[6:5] == 2'b11) ? {2'b10, z[4]} : z[6:4];
+  // operation fields from z
+  wire [3:0] alu_fn = (z[6:3] > `PG_FN_MOV) ? z[6:3] - 4'd5 : z[6:3];
+  wire [2:0] compare_cond = (z[9:8] == 2'b11) ? {2'b10, z[7]} : z[9:7];
+  wire [2:0] alu_op = walk ? (z[0] ? `PG_ALU_CMPI : `PG_ALU_CMP) : z[2:0];
+  wire alu_register_form = (alu_op == `PG_ALU_RR) || (alu_op == `PG_ALU_CMP);
+  wire alu_compare = (alu_op == `PG_ALU_CMP) || (alu_op == `PG_ALU_CMPI);
+  wire shift_saturate = z[2:0] > 3'd4;
+  wire shift_register_form = !shift_saturate && !z[3];
   wire [2:0] mac_op = (z[5:4] == 2'b11) ? `PG_MAC_MAC : z[5:3];
 
+  // walk operands, one bit apart for the alu and just within or past a field edge for the shifter
+  wire [31:0] walk_bit = 32'd1 << pattern_index[4:0];
+  wire [4:0] field_shift = shift_saturate ? ~y[4:0] : y[4:0];
+  wire [31:0] signed_field = $unsigned($signed(x) >>> field_shift);
+
+  reg [31:0] pattern_a;
+  reg [31:0] pattern_b;
+
   always @* begin
+    if (corner) begin
+      pattern_a = corner_v(pattern_index[2:0]);
+      pattern_b = corner_v(pattern_index[5:3]);
+    end else if (walk && (operator == `PG_OPERATOR_ALU)) begin
+      pattern_a = x;
+      pattern_b = x ^ walk_bit;
+    end else if (walk && (operator == `PG_OPERATOR_SHIFT)) begin
+      pattern_a = signed_field ^ walk_bit;
+      pattern_b = y;
+    end else begin
+      pattern_a = x;
+      pattern_b = y;
+    end
+  end
+
+  // b goes to the operand that the operation reads and its complement to the other input
+  always @* begin
+    operand_a = pattern_a;
+    operand_b = pattern_b;
+    immediate = ~pattern_b;
     slot = {`PG_SLOT_W{1'b0}};
     writes_register = 1'b1;
     case (operator)
       `PG_OPERATOR_ALU: begin
         slot[`PG_F_CLASS] = `PG_CLASS_ALU;
-        if (z[3:0] <= `PG_FN_MOV) begin
-          slot[`PG_F_OP] = `PG_ALU_RR;
-          slot[`PG_F_FN] = z[3:0];
-        end else if (z[3:0] == 4'd11) begin
-          slot[`PG_F_OP] = `PG_ALU_MOVHI;
-        end else begin
-          slot[`PG_F_OP]   = `PG_ALU_CMP;
+        slot[`PG_F_OP] = alu_op;
+        slot[`PG_F_FN] = alu_fn;
+        if (!alu_register_form) begin
+          operand_b = ~pattern_b;
+          immediate = pattern_b;
+        end
+        if (alu_compare) begin
           slot[`PG_F_COND] = compare_cond;
           writes_register  = 1'b0;
         end
       end
       `PG_OPERATOR_SHIFT: begin
         slot[`PG_F_CLASS] = `PG_CLASS_SHIFT;
-        if (z[2:0] <= 3'd4) begin
+        immediate = 32'd0;
+        if (shift_saturate) begin
+          slot[`PG_F_OP] = `PG_SHIFT_SAT;
+          slot[`PG_F_SHAMT] = pattern_b[4:0];
+          operand_b = {27'd0, ~pattern_b[4:0]};
+        end else if (shift_register_form) begin
           slot[`PG_F_OP] = `PG_SHIFT_RR;
           slot[`PG_F_FN] = {1'b0, z[2:0]};
+          slot[`PG_F_SHAMT] = ~pattern_b[4:0];
+          operand_b = {27'd0, pattern_b[4:0]};
         end else begin
-          slot[`PG_F_OP] = `PG_SHIFT_SAT;
-          slot[`PG_F_SHAMT] = operand_b[4:0];
+          slot[`PG_F_OP] = `PG_SHIFT_RI;
+          slot[`PG_F_FN] = {1'b0, z[2:0]};
+          slot[`PG_F_SHAMT] = pattern_b[4:0];
+          operand_b = {27'd0, ~pattern_b[4:0]};
         end
       end
       default: begin
+        immediate = 32'd0;
         slot[`PG_F_CLASS] = `PG_CLASS_MAC;
         slot[`PG_F_OP] = mac_op;
         slot[`PG_F_FN] = {1'b0, z[2:0]};

@@ -9,9 +9,9 @@ module pg_selftest_signatures (
 
   always @* begin
     case (session)
-      6'd0: signature = 40'heb_54de_05ff;
-      6'd1: signature = 40'h40_e412_7c68;
-      6'd2: signature = 40'ha1_31f2_e85e;
+      6'd0: signature = 40'h60_0331_2261;
+      6'd1: signature = 40'h3f_cc01_fe88;
+      6'd2: signature = 40'hcd_48cd_2cf2;
       6'd3: signature = 40'h76_37c9_7ed5;
       6'd4: signature = 40'hfc_07d6_bb1b;
       6'd5: signature = 40'hb6_8ce2_e480;

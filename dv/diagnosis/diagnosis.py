@@ -131,7 +131,9 @@ def structure(name, cell):
         family, sizes = m[1], [int(size) for size in m[2]]
         groups = []
         for letter, size in zip('ABCDEFGH', sizes):
-            groups.append([letter] if size == 1 else [f'{letter}{i}' for i in range(1, size + 1)])
+            # a lone pin is named A in most cells and C1 in OA331
+            single = letter if letter in inputs else f'{letter}1'
+            groups.append([single] if size == 1 else [f'{letter}{i}' for i in range(1, size + 1)])
         if sorted(pin for group in groups for pin in group) != sorted(inputs) or outputs != ['Y']:
             return None
         inner, outer = ('AND', 'OR') if family.startswith('AO') else ('OR', 'AND')
@@ -401,39 +403,15 @@ def signed(value, width):
 # session stimuli
 
 def alu_stimulus(patterns):
-    op, fn, cond, a, b, imm = [], [], [], [], [], []
-    for p in patterns:
-        code = p['code']
-        if code <= 10:
-            op.append(ALU_RR)
-            fn.append(code)
-            cond.append(0)
-        elif code == 11:
-            op.append(ALU_MOVHI)
-            fn.append(0)
-            cond.append(0)
-        else:
-            op.append(ALU_CMP)
-            fn.append(0)
-            cond.append(code - 16)
-        a.append(p['a'])
-        b.append(p['b'])
-        imm.append(p['b'] & 0xFFFF)
-    return {'op': (3, op), 'fn': (4, fn), 'cond': (3, cond), 'operand_a': (32, a), 'operand_b': (32, b),
-            'immediate': (32, imm)}
+    return {'op': (3, [p['op'] for p in patterns]), 'fn': (4, [p['fn'] for p in patterns]),
+            'cond': (3, [p['select'] for p in patterns]), 'operand_a': (32, [p['a'] for p in patterns]),
+            'operand_b': (32, [p['b'] for p in patterns]), 'immediate': (32, [p['imm'] for p in patterns])}
 
 
 def shift_stimulus(patterns):
-    op, fn, shamt, a, amount = [], [], [], [], []
-    for p in patterns:
-        code = p['code']
-        op.append(SHIFT_RR if code <= 4 else SHIFT_SAT)
-        fn.append(code if code <= 4 else 0)
-        shamt.append(0 if code <= 4 else p['b'] & 31)
-        a.append(p['a'])
-        amount.append(p['b'] & 31)
-    return {'op': (3, op), 'fn': (4, fn), 'shamt': (5, shamt), 'operand_a': (32, a),
-            'register_amount': (5, amount)}
+    return {'op': (3, [p['op'] for p in patterns]), 'fn': (4, [p['fn'] for p in patterns]),
+            'shamt': (5, [p['select'] for p in patterns]), 'operand_a': (32, [p['a'] for p in patterns]),
+            'register_amount': (5, [p['b'] & 31 for p in patterns])}
 
 
 def readout(accumulate, shamt, saturate):
@@ -445,7 +423,7 @@ def readout(accumulate, shamt, saturate):
 
 
 def mac_controls(p, product):
-    code, fn, shamt = p['code'], p['z'] & 7, (p['z'] >> 6) & 31
+    code, fn, shamt = p['op'], p['fn'], p['select']
     if code == MAC_ACCWR:
         term = p['a']
     elif code == MAC_ACCRD:
@@ -465,7 +443,7 @@ def reference_accumulate(accumulator, clear, subtract, term, term_signed):
 
 
 def mac_step(p, t_in, product, accumulate):
-    code, fn, shamt = p['code'], p['z'] & 7, (p['z'] >> 6) & 31
+    code, fn, shamt = p['op'], p['fn'], p['select']
     t_after = accumulate if code in (MAC_MAC, MAC_MSU, MAC_MACZ, MAC_ACCWR) else t_in
     flag = 0
     if code == MAC_ACCRD:
@@ -505,12 +483,12 @@ class MacSession:
         self.patterns = patterns
         self.count = len(patterns)
         self.batch = Operator(circuit, self.count)
-        self.batch.assign('fn', 3, [p['z'] & 7 for p in patterns])
+        self.batch.assign('fn', 3, [p['fn'] for p in patterns])
         self.batch.assign('operand_a', 32, [p['a'] for p in patterns])
         self.batch.assign('operand_b', 32, [p['b'] for p in patterns])
-        self.corner = np.array([p['j'] < 256 for p in patterns], dtype=np.bool_)
-        self.corner_t = np.array([p['t'] if p['j'] < 256 else 0 for p in patterns], dtype=np.int64)
-        self.writes = np.array([p['code'] in (MAC_MAC, MAC_MSU, MAC_MACZ, MAC_ACCWR) for p in patterns],
+        self.corner = np.array([p['load'] for p in patterns], dtype=np.bool_)
+        self.corner_t = np.array([p['t'] if p['load'] else 0 for p in patterns], dtype=np.int64)
+        self.writes = np.array([p['op'] in (MAC_MAC, MAC_MSU, MAC_MACZ, MAC_ACCWR) for p in patterns],
                                dtype=np.bool_)
 
         # the accumulate cone alone, stepped one pattern at a time
@@ -569,18 +547,22 @@ class MacSession:
 
 
 def read_patterns(path):
+    """Pattern listing: session, index, op, fn, select, a, b, immediate, T load, T before, MISR input."""
     sessions = {SESSION_ALU: [], SESSION_SHIFT: [], SESSION_MAC: []}
     with open(path) as f:
         for line in f:
             fields = line.split()
-            if len(fields) != 8:
+            if len(fields) != 11 or int(fields[0]) not in sessions:
                 sys.exit(f'diagnosis: unparsed pattern line "{line.strip()}"')
-            session, j, code = int(fields[0]), int(fields[1]), int(fields[2])
-            a, b, z, t, value = (int(x, 16) for x in fields[3:])
-            sessions[session].append({'j': j, 'code': code, 'a': a, 'b': b, 'z': z, 't': t, 'in': value})
+            session, j, op, fn, select = (int(x) for x in fields[:5])
+            a, b, imm = (int(x, 16) for x in fields[5:8])
+            load = int(fields[8])
+            t, value = (int(x, 16) for x in fields[9:])
+            sessions[session].append({'j': j, 'op': op, 'fn': fn, 'select': select, 'a': a, 'b': b, 'imm': imm,
+                                      'load': load, 't': t, 'in': value})
     for session, patterns in sessions.items():
-        if len(patterns) != 2304:
-            sys.exit(f'diagnosis: session {session} has {len(patterns)} patterns, expected 2304')
+        if not patterns or [p['j'] for p in patterns] != list(range(len(patterns))):
+            sys.exit(f'diagnosis: session {session} patterns are missing or out of order')
     return sessions
 
 
@@ -609,6 +591,37 @@ def combinational_session(name, netlist, stimulus, outputs, patterns, report):
                     report)
 
 
+NON_CONTROLLING = {'AND': 1, 'NAND': 1, 'OR': 0, 'NOR': 0}
+
+
+def stem_node(line):
+    node = line.driver
+    while node.kind == '__fork__' and node.ins and node.ins[0] is not None:
+        node = node.ins[0].driver
+    return node
+
+
+def tied_pin(faults):
+    """True when the fault holds a gate input at its non-controlling value while the same net drives
+    another input of that gate, so the fault cannot change any output."""
+    for line, value in faults:
+        if line.circuit is None:
+            continue
+        reader = line.reader
+        base = re.match(r'[A-Z]+', reader.kind.upper())
+        if not base or NON_CONTROLLING.get(base[0]) != value:
+            continue
+        stem = stem_node(line)
+        if any(other is not None and other is not line and stem_node(other) is stem for other in reader.ins):
+            return True
+    return False
+
+
+def fault_site(line, value):
+    reader = line.reader.name if line.reader is not None else 'output'
+    return f'{line.driver.name} -> {reader} s-a-{value}'
+
+
 def evaluate(name, circuit, classes, removed, operator, localized, report):
     start = time.time()
     missed = []
@@ -623,22 +636,31 @@ def evaluate(name, circuit, classes, removed, operator, localized, report):
         if not localized((line.index, value)):
             missed.append(faults)
     found = len(classes) - len(missed)
+    tied = [faults for faults in missed if tied_pin(faults)]
     report.append(f'{name}: {len(classes)} collapsed faults, {found} localized, {len(missed)} missed, '
-                  f'{unobservable} of them on {removed} gates that reach no output ({time.time() - start:.0f} s)')
+                  f'{unobservable} of them on {removed} gates that reach no output and {len(tied)} on a pin tied '
+                  f'to another input of its gate ({time.time() - start:.0f} s)')
     print(report[-1], flush=True)
+
+    # summary by output cone and reading cell, then every missed fault by driver, reader and value
     groups = {}
+    sites = []
     for faults in missed:
-        line, value = faults[0]
-        if line.circuit is None:
-            cone = 'no output'
-        else:
-            cone = ','.join(sorted(operator.cone_outputs(line.index))) or 'no output'
-        driver = line.driver
-        cell = driver.name.split('~')[0] if driver is not None else 'removed'
-        groups.setdefault(cone, []).append(f'{cell} s-a-{value}')
-    for cone, items in sorted(groups.items(), key=lambda item: -len(item[1])):
-        shown = ', '.join(items[:6]) + (' ...' if len(items) > 6 else '')
-        report.append(f'  missed, reaching {cone}: {len(items)} ({shown})')
+        present = [(line, value) for line, value in faults if line.circuit is not None]
+        if not present:
+            groups.setdefault(('no output', 'removed'), []).append(faults)
+            sites.append(f'    {faults[0][0].driver.name if faults[0][0].driver else "removed"} s-a-{faults[0][1]}'
+                         f' (gate reaches no output)')
+            continue
+        line, value = present[0]
+        cone = ','.join(sorted(operator.cone_outputs(line.index))) or 'no output'
+        kind = 'tied pin' if tied_pin(faults) else line.reader.kind
+        groups.setdefault((cone, kind), []).append(faults)
+        sites.append(f'    {fault_site(line, value)} [{cone}]' + (' tied pin' if kind == 'tied pin' else ''))
+    for (cone, kind), items in sorted(groups.items(), key=lambda item: -len(item[1])):
+        report.append(f'  missed, reaching {cone}, at {kind}: {len(items)}')
+    report.append(f'  {name} missed faults (driver -> reader, value, output cone):')
+    report.extend(sites)
     return len(classes), found
 
 
@@ -690,7 +712,7 @@ def main():
                      f'{figure:.2f}% (target {args.target:.0f}%)')
     with open(args.report, 'w') as f:
         f.write('\n'.join(report) + '\n')
-    print('\n'.join(report))
+    print('\n'.join(line for line in report if not line.startswith('    ')))
     if figure < args.target:
         print(f'diagnosis: {figure:.2f}% is below the target of {args.target:.0f}%')
         sys.exit(1)

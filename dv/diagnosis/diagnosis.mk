@@ -3,6 +3,7 @@
 
 DIAGNOSIS_BUILD ?= $(or $(BUILD),build)/diagnosis
 DIAGNOSIS_PYTHON ?= python3
+DIAGNOSIS_JOBS ?= 3
 DIAGNOSIS_OPERATORS := pg_alu pg_shifter pg_mac
 DIAGNOSIS_PATTERNS := $(DIAGNOSIS_BUILD)/patterns.txt
 $(foreach operator,$(DIAGNOSIS_OPERATORS),$(eval SYNTH_FILES_$(operator) := rtl/core/pg_core.f))
@@ -18,4 +19,4 @@ diagnosis: $(foreach operator,$(DIAGNOSIS_OPERATORS),$(BUILD)/syn/$(operator).v)
 	@$(DIAGNOSIS_PYTHON) -c 'import kyupy, numba' 2> /dev/null || $(DIAGNOSIS_PYTHON) -m pip install -q kyupy numba
 	$(DIAGNOSIS_PYTHON) dv/diagnosis/diagnosis.py --liberty $(foreach lib,$(ASAP7_SLOW_LIBS),$(if $(findstring asap7sc7p5t_,$(lib)),$(lib))) \
 	  --alu $(BUILD)/syn/pg_alu.v --shifter $(BUILD)/syn/pg_shifter.v --mac $(BUILD)/syn/pg_mac.v \
-	  --patterns $(DIAGNOSIS_PATTERNS) --report $(DIAGNOSIS_BUILD)/report.txt
+	  --patterns $(DIAGNOSIS_PATTERNS) --report $(DIAGNOSIS_BUILD)/report.txt --jobs $(DIAGNOSIS_JOBS)

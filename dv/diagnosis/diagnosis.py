@@ -10,6 +10,7 @@ fault-free one, which sets exactly its operator's fault-map bit.
 
 import argparse
 import gzip
+import multiprocessing
 import re
 import sys
 import time
@@ -566,7 +567,7 @@ def read_patterns(path):
     return sessions
 
 
-def combinational_session(name, netlist, stimulus, outputs, patterns, report):
+def combinational_session(name, netlist, stimulus, outputs, patterns, report, jobs):
     circuit, classes, removed = netlist
     count = len(patterns)
     operator = Operator(circuit, count)
@@ -588,7 +589,7 @@ def combinational_session(name, netlist, stimulus, outputs, patterns, report):
                  f'{good[first]:010x} against {expected[first]:010x}')
     reference = misr(good)
     return evaluate(name, circuit, classes, removed, operator, lambda fault: misr(observe(fault)) != reference,
-                    report)
+                    report, jobs)
 
 
 NON_CONTROLLING = {'AND': 1, 'NAND': 1, 'OR': 0, 'NOR': 0}
@@ -622,19 +623,34 @@ def fault_site(line, value):
     return f'{line.driver.name} -> {reader} s-a-{value}'
 
 
-def evaluate(name, circuit, classes, removed, operator, localized, report):
+# forked workers inherit the session and the fault list, and return one verdict per fault
+_worker = {}
+
+
+def _worker_localized(index):
+    return _worker['localized'](_worker['faults'][index])
+
+
+def evaluate(name, circuit, classes, removed, operator, localized, report, jobs=1):
     start = time.time()
     missed = []
     unobservable = 0
+    faults_present = []
     for faults in classes:
         present = [(line, value) for line, value in faults if line.circuit is not None]
         if not present:
             unobservable += 1
             missed.append(faults)
-            continue
-        line, value = present[0]
-        if not localized((line.index, value)):
-            missed.append(faults)
+        else:
+            faults_present.append((faults, (present[0][0].index, present[0][1])))
+    if jobs > 1:
+        _worker['localized'] = localized
+        _worker['faults'] = [fault for _, fault in faults_present]
+        with multiprocessing.get_context('fork').Pool(jobs) as pool:
+            verdicts = pool.map(_worker_localized, range(len(faults_present)), chunksize=8)
+    else:
+        verdicts = [localized(fault) for _, fault in faults_present]
+    missed += [faults for (faults, _), verdict in zip(faults_present, verdicts) if not verdict]
     found = len(classes) - len(missed)
     tied = [faults for faults in missed if tied_pin(faults)]
     report.append(f'{name}: {len(classes)} collapsed faults, {found} localized, {len(missed)} missed, '
@@ -673,6 +689,7 @@ def main():
     parser.add_argument('--patterns', required=True)
     parser.add_argument('--report', required=True)
     parser.add_argument('--target', type=float, default=98.0)
+    parser.add_argument('--jobs', type=int, default=1, help='parallel fault simulation processes')
     args = parser.parse_args()
 
     sessions = read_patterns(args.patterns)
@@ -680,11 +697,11 @@ def main():
     total = found = 0
 
     n, f = combinational_session('ALU', load_netlist(args.alu, args.liberty), alu_stimulus(sessions[SESSION_ALU]), [('result', 32)],
-                                 sessions[SESSION_ALU], report)
+                                 sessions[SESSION_ALU], report, args.jobs)
     total, found = total + n, found + f
 
     n, f = combinational_session('shifter', load_netlist(args.shifter, args.liberty), shift_stimulus(sessions[SESSION_SHIFT]),
-                                 [('result', 32), ('saturated', 1)], sessions[SESSION_SHIFT], report)
+                                 [('result', 32), ('saturated', 1)], sessions[SESSION_SHIFT], report, args.jobs)
     total, found = total + n, found + f
 
     circuit, classes, removed = load_netlist(args.mac, args.liberty)
@@ -704,7 +721,7 @@ def main():
             return False
         return misr(mac.signature(fault, 'accumulate' in cone, 'product' in cone)) != reference
 
-    n, f = evaluate('MAC', circuit, classes, removed, mac.batch, mac_localized, report)
+    n, f = evaluate('MAC', circuit, classes, removed, mac.batch, mac_localized, report, args.jobs)
     total, found = total + n, found + f
 
     figure = 100.0 * found / total

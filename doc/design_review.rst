@@ -69,8 +69,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - DR-12
      - MISRs on the register write port miss the accumulate result and the saturation logic, and random operands take millions of cycles to saturate an accumulator.
      - serious
-     - The MISR compresses every operator output, and test mode preloads accumulators and applies corner patterns.
-     - ``make diagnosis`` (kyupy localization on the synthesized operators): 83.2% measured, below the 98% target, an open issue. Unit runs ``selftest-1``, ``selftest2-1``, ``selftest8-1`` and ``selftestmix-1`` check diagnosis with stuck values on operator, mux and path nets
+     - The MISR compresses every operator output, and test mode preloads accumulators and applies corner and walk patterns with every ALU and shifter operand form.
+     - ``make diagnosis`` (kyupy localization on the synthesized operators): 91.5% measured, below the 98% target, an open issue, and 1009 missed faults sit on tied cell inputs or on gates that reach no output. Unit runs ``selftest-1``, ``selftest2-1``, ``selftest8-1`` and ``selftestmix-1`` check diagnosis with stuck values on operator, mux and path nets
    * - DR-13
      - Two byte stores to one word in one bundle lose a byte, and a load right after a byte store reads the old byte.
      - serious

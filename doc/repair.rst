@@ -112,7 +112,7 @@ Each core has a self-test unit (``pg_selftest``) that runs while the core is hal
      - units checked
    * - 0, 1, 2
      - operator ALU, SHIFT, MAC, on all units in parallel
-     - 256 corner, then 2048 random
+     - 256 corner, 512 walk, then 2048 random
      - units with that operator
    * - 3 + k
      - read-port mux of operand *k* (0 A, 1 B), values through its register-file input
@@ -128,7 +128,7 @@ Pattern generator
 
 A 32-bit LFSR with the polynomial x^32 + x^22 + x^2 + x + 1 steps as ``s = (s << 1) ^ (s[31] ? 0x0040_0007 : 0)``, keeping 32 bits. At the start of session *i* it is set to ``0xACE1_0000 + i``. Each pattern draws three words ``x``, ``y`` and ``z``, each the state after one more step. All units that take part in a session receive the same pattern stream.
 
-In operator sessions, pattern *j* has operands ``a = V[j mod 8]`` and ``b = V[(j >> 3) mod 8]`` for the 256 corner patterns and ``a = x``, ``b = y`` for the random ones. Each MAC unit has a private 40-bit test accumulator ``T``, zero at the start of the session. Before each corner pattern of the MAC session ``T`` is loaded with ``W[z[15:13]]``. In random patterns it keeps its value from the previous pattern.
+In operator sessions, pattern *j* has the pattern operands ``a = V[j mod 8]`` and ``b = V[(j >> 3) mod 8]`` for the 256 corner patterns and ``a = x``, ``b = y`` for the random ones. The 512 walk patterns that follow the corner patterns move one bit ``k = j mod 32`` through the operand. In the ALU session they have ``a = x`` and ``b = x ^ (1 << k)``, so the operands differ in one bit. In the SHIFT session they have ``b = y`` and ``a = (x >>> n) ^ (1 << k)``, an arithmetic shift right with ``n = y[4:0]`` for the shift functions and ``n = 31 - y[4:0]`` for SAT, so ``a`` sits exactly at the edge of the field that SSHL or SAT checks and the flipped bit moves it across. In the MAC session walk patterns take ``a = x``, ``b = y`` like random ones. Each MAC unit has a private 40-bit test accumulator ``T``, zero at the start of the session. Before each corner pattern of the MAC session ``T`` is loaded with ``W[z[15:13]]``. In other patterns it keeps its value from the previous pattern.
 
 .. list-table::
    :header-rows: 1
@@ -161,27 +161,33 @@ In operator sessions, pattern *j* has operands ``a = V[j mod 8]`` and ``b = V[(j
      - 0x8000_7FFF
      - 0x55_AAAA_5555
 
-The operation of each pattern, and the 40-bit MISR input ``in`` it yields, are chosen from ``z``:
+The operation of each pattern, the inputs it is applied on, and the 40-bit MISR input ``in`` it yields, are chosen from ``z``. The pattern operand ``b`` always reaches the input that the operation reads (operand B, the immediate or the shift amount), and the other of these inputs receives its complement, so a select fault between them changes the result.
 
 .. list-table::
    :header-rows: 1
 
    * - session
      - operation
+     - inputs
      - MISR input
    * - ALU
-     - ``z[3:0]`` 0 to 10: register-form function 0 to 10 on (a, b). 11: MOVHI, result ``{b[15:0], a[15:0]}``. 12 to 15: compare of (a, b) with condition ``z[6:4]``, where 6 and 7 count as 4 and 5
+     - op ``z[2:0]``, every one of the eight ALU ops. In walk patterns op is CMP when ``z[0]`` is clear and CMPI when it is set. Function ``z[6:3]`` (values above 10 less 5), also driven for ops other than RR. Condition ``z[9:7]`` for CMP and CMPI, where 6 and 7 count as 4 and 5. Each op gives its ISA result on ``a`` and ``b``, an immediate op with all 32 bits of ``b`` as its immediate (MOVHI ``{b[15:0], a[15:0]}``)
+     - RR and CMP: operand B ``b``, immediate ``~b``. ADDI, MOVI, MOVHI, CMPI, ANDI and ORI: immediate ``b`` (all 32 bits), operand B ``~b``
      - ``{8'b0, r}``, a compare giving ``r`` = 0 or 1
    * - SHIFT
-     - ``z[2:0]`` 0 to 4: shift function 0 to 4 of ``a`` by ``b[4:0]``. 5 to 7: SAT of ``a`` with width field ``b[4:0]``
+     - ``z[2:0]`` 0 to 4: shift function 0 to 4 of ``a`` by ``b[4:0]``, RR when ``z[3]`` is clear and RI when it is set. 5 to 7: SAT of ``a`` with width field ``b[4:0]`` and function 0
+     - RR: register amount ``b[4:0]``, shamt field ``~b[4:0]``. RI and SAT: shamt field ``b[4:0]``, register amount ``~b[4:0]``
      - ``{f, 7'b0, r}``, ``f`` set when SSHL saturated or SAT clamped
    * - MAC
      - ``z[5:3]``: 0 MUL, 1 MAC, 2 MSU, 3 MACZ, 4 ACCRD, 5 ACCWR, 6 and 7 MAC, all on ``T``. Product fn = ``z[2:0]``. ACCRD: round ``z[0]``, saturate ``z[1]``, shift ``z[10:6]``
+     - operands ``a`` and ``b``
      - ``T ^ {8'b0, r} ^ {f, 39'b0}`` with ``T`` after the pattern, ``r`` the product (MUL, MAC, MSU, MACZ), the read-out (ACCRD) or 0 (ACCWR), ``f`` set when ACCRD saturated
+
+Every applied encoding is legal. The ALU is never given functions 11 to 15 or conditions 6 and 7 (MFSR is turned into an immediate move before the unit), and the shifter never gets ops 3 to 7 or functions 5 to 15.
 
 In mux and forwarding sessions each pattern carries the single value ``x`` (``y`` and ``z`` are drawn and unused). In mux session *k* the value enters as a test operand in RR and reaches operand *k* through the register-file input of the mux. In forwarding session (*p*, *q*, *k*) unit *p* produces the value with an ALU MOV, and each consumer, unit *p* included, reads it over path *q* into operand *k* one (result path) or two (write-back path) issue cycles later. A unit *p* without an ALU produces the value with a shift left by zero, and the sessions from a unit with neither operator are skipped. The MISR input is ``{8'b0, v}`` with ``v`` the value at the mux output.
 
-Operator sessions apply one pattern per cycle on every unit that takes part. Each unit writes its ALU, shift, MUL and ACCRD results to the register of its own index, and compares write no predicate. Forwarding sessions take two or three cycles per pattern, and the self-test up to the end of diagnosis takes 11,129 cycles at the default build with six units (SELFTEST_CYCLES, measured by ``make unit-selftest-1``).
+Operator sessions apply one pattern per cycle on every unit that takes part. Each unit writes its ALU, shift, MUL and ACCRD results to the register of its own index, and compares write no predicate. Forwarding sessions take two or three cycles per pattern, and the self-test up to the end of diagnosis takes 12,665 cycles at the default build with six units (SELFTEST_CYCLES, measured by ``make unit-selftest-1``).
 
 Each MISR starts at zero and steps once per pattern as ``m = (m << 1) ^ (m[39] ? 0x40_0028_0001 : 0) ^ in``, keeping 40 bits (polynomial x^40 + x^38 + x^21 + x^19 + 1).
 
@@ -204,9 +210,9 @@ Every unit that takes part in a session must end with the session's expected sig
 
 A faulty mux also fails the operator sessions of its unit and the path sessions into its operand, and a faulty ALU on unit *p* fails the path sessions from *p*. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator shows only in its own operator session, so it is localized to operator and unit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
 
-``make diagnosis`` measures the localization outside CI. It synthesizes the ALU, shifter and multiply-accumulate modules to ASAP7 cells, models every cell by its gate structure (checked against its Liberty function), and collapses the stuck-at faults on every line by gate equivalence. kyupy then simulates each collapsed fault under the self-test's own pattern sequence, which the signature generator lists, and a fault counts as localized when the signature of its operator's session differs from the fault-free one. Faults on gates that reach no output, such as the unused carry of an adder cell, count as missed. The ACCRD shift and clamp and the test accumulator multiplexers sit in ``pg_unit`` outside the operator modules and are not part of the measured netlists.
+``make diagnosis`` measures the localization outside CI. It synthesizes the ALU, shifter and multiply-accumulate modules to ASAP7 cells, models every cell by its gate structure (AND-OR and OR-AND gates for the AO and OA cells, checked against its Liberty function), and collapses the stuck-at faults on every line by gate equivalence. kyupy then simulates each collapsed fault under the self-test's own pattern sequence, which the signature generator lists with every input as applied, and a fault counts as localized when the signature of its operator's session differs from the fault-free one. Faults on gates that reach no output, such as the unused carry of an adder cell, count as missed. So do faults that hold a cell input at its gate's non-controlling value where synthesis tied that input to another input of the same gate (``.A2(n)`` and ``.A3(n)`` on one AND term), because no pattern can observe them. The report gives both counts and lists every missed fault by driving and reading node. The ACCRD shift and clamp and the test accumulator multiplexers sit in ``pg_unit`` outside the operator modules and are not part of the measured netlists.
 
-The last run of ``make diagnosis`` localized 13,000 of 15,618 collapsed faults (83.2%), below the target: ALU 3,268 of 4,520, shifter 3,111 of 4,168 and multiply-accumulate 6,621 of 6,930. The operation choice above applies register forms only, so the immediate operand, the minor opcodes other than register form, MOVHI and compare, and the shift-amount selection between register and immediate are never exercised, and most missed ALU and shifter faults lie there.
+The last run of ``make diagnosis`` localized 12,877 of 14,070 collapsed faults (91.5%), below the target: ALU 3,474 of 3,832, shifter 2,845 of 3,394 and multiply-accumulate 6,558 of 6,844. Of the missed faults, 932 sit on tied cell inputs (228 ALU, 480 shifter, 224 multiply-accumulate) and 77 on gates that reach no output, so these netlists allow at most 92.8% whatever the patterns. A few others, such as the shifter's op bit 2 stuck at 0, show only under illegal encodings, which the self-test never applies.
 
 Diagnosis writes the fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c (*c* below NUM_UNITS) of the core's repair block through the core's repair port, then the defect record, and raises ``diag_done`` when every write was answered OKAY. The writes stop at the first error answer, and ``diag_done`` stays clear. SELFTEST_CYCLES counts the cycles from the start to the end of the last session's comparison, before the writes.
 

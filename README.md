@@ -88,7 +88,11 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | unit testbench runs passing | 9 of 9 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 4 minutes | ten minutes | `.ci/run` |
 | mutants (30 one-line faults) | 23 killed, 7 proved equivalent (four at reduced sizes), none waived | every row killed or proved, at most two waived | `make mutants` |
-| fault-free boot, 4 cores, BOOT_CYCLES | 4,502 cycles, 4,096 of them data TCM initialisation | none by itself | `make test-boot_cycles-default` |
+| fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
+| self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,665 cycles | within the boot-repair budget | `make unit-selftest-1` |
+| collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
+| router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
+| engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 30,674 cycles with 4 cores, 39,338 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +265 ps, 94,478 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +335, IF2 +404, ID +444, RR +982, EX1 +272, EX2 +265, load-store unit +347 ps | no negative slack | `make synth-core` |
@@ -112,8 +116,10 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 
 | item | reason |
 |---|---|
-| self-test localization | `make diagnosis` localizes 83.2% of the 15,618 collapsed stuck-at faults of the synthesized ALU, shifter and MAC to operator and unit, against the target of 98%. The misses sit in immediate-operand and opcode decode logic that the specified patterns never select, in the shifter's amount selection, and in 276 MAC faults, and 77 faults on gates that reach no output count as missed |
+| self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
 | kernel performance | the 16-tap FIR and the FFT miss the 15% target after engine repair (table above) |
+| mutants of the front end and the self-test | out of CI in this state: the equivalence proof of M25 on the decode stage with the router no longer finishes, and M61 and M62 (forward selects and operand-use flags of test-mode packets that no observation depends on) survive their tests and wait for a proof. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
+| walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
 | interrupt controller, debug module | not built: `irq_in` reaches no core, the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`), and the TAP's DEBUG instruction has no effect |
 | halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |
 | CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |

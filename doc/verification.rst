@@ -491,7 +491,7 @@ Measured targets
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
    * - 98% of collapsed stuck-at faults in the unit operators localized to operator and unit
      - ``make diagnosis``
-     - missed: 13,000 of 15,618 collapsed faults (83.2%) in the synthesized ALU, shifter and MAC
+     - missed: 12,877 of 14,070 collapsed faults (91.5%) in the synthesized ALU, shifter and MAC, where tied cell inputs and gates without an output leave at most 92.8% reachable
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
      - met: 30,674 cycles at default (four cores, one operator fault each, 929-bundle images) and 39,338 at maximal (eight cores)

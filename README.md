@@ -84,8 +84,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| top-level runs passing (28 tests and three random seeds at up to four builds) | 98 of 109, the 11 others are listed known failures | all | `make test` |
-| unit testbench runs passing | 9 of 9 | all | `make unit` |
+| top-level runs passing (directed, review, router, kernel and repair tests, three random and four random-fault seeds, at up to four builds) | 177 of 181, the 4 others (`host`, on IRQ_ROUTE) are listed known failures | all | `make test` |
+| unit testbench runs passing | 24 of 24 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 4 minutes | ten minutes | `.ci/run` |
 | mutants (30 one-line faults) | 23 killed, 7 proved equivalent (four at reduced sizes), none waived | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |

@@ -494,7 +494,7 @@ Measured targets
      - missed: 12,877 of 14,070 collapsed faults (91.5%) in the synthesized ALU, shifter and MAC, where tied cell inputs and gates without an output leave at most 92.8% reachable
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
-     - met: 30,674 cycles at default (four cores, one operator fault each, 929-bundle images) and 39,338 at maximal (eight cores)
+     - met: 32,333 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,800 at maximal (eight cores)
    * - 90% line and branch coverage
      - ``make coverage``
      - not yet measured, the coverage target is not in the Makefile yet

@@ -93,7 +93,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
-| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 30,674 cycles with 4 cores, 39,338 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
+| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +265 ps, 94,478 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +335, IF2 +404, ID +444, RR +982, EX1 +272, EX2 +265, load-store unit +347 ps | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +217 ps (EX2 of core 0, forwarding select into the predicate file), 599,160 cells of which 48 RAM macros, no unit negative | no negative slack | `make synth` |

@@ -302,7 +302,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_one_fault_each``
      - every core with one operator fault that has a twin, 900-bundle random images, boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
      -
-     - passes at default (BOOT_CYCLES 30,674) and maximal (39,338)
+     - passes at default (BOOT_CYCLES 32,333) and maximal (40,800)
    * - ``dr19_defect_record``
      - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19

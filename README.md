@@ -86,8 +86,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 |---|---|---|---|
 | top-level runs passing (directed, review, router, kernel and repair tests, three random and four random-fault seeds, at up to four builds) | 177 of 181, the 4 others (`host`, on IRQ_ROUTE) are listed known failures | all | `make test` |
 | unit testbench runs passing | 24 of 24 | all | `make unit` |
-| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of closed units) | 4 minutes | ten minutes | `.ci/run` |
-| mutants (30 one-line faults) | 23 killed, 7 proved equivalent (four at reduced sizes), none waived | every row killed or proved, at most two waived | `make mutants` |
+| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI) | 26 minutes | ten minutes | `.ci/run` |
+| mutants (48 one-line faults, 42 of them in units in CI) | in CI: 35 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M20 proved, M25 no verdict, M61 and M62 survived | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,665 cycles | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
@@ -119,6 +119,7 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
 | kernel performance | the 16-tap FIR and the FFT miss the 15% target after engine repair (table above) |
 | mutants of the front end and the self-test | out of CI in this state: the equivalence proof of M25 on the decode stage with the router no longer finishes, and M61 and M62 (forward selects and operand-use flags of test-mode packets that no observation depends on) survive their tests and wait for a proof. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
+| CI time | a CI run takes 26 minutes on 8 cores against the aim of ten, mostly the boots with self-test at the maximal build and the mutant runs |
 | walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
 | interrupt controller, debug module | not built: `irq_in` reaches no core, the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`), and the TAP's DEBUG instruction has no effect |
 | halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |

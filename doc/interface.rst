@@ -244,8 +244,6 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      -
      - below
 
-In the current RTL IRQ_ROUTE and IRQ_PENDING read as zero and ignore writes.
-
 Per-core registers, at ``0x400 + 64*k``:
 
 .. list-table::
@@ -260,7 +258,7 @@ Per-core registers, at ``0x400 + 64*k``:
      - CTRL
      - W1S
      - 0
-     - [0] START: release the core at ENTRY, [1] HALT: stop it at the next bundle boundary that is not in a delay slot
+     - [0] START: release the core at ENTRY, [1] HALT: stop it at the next bundle boundary that is not between the issue cycles of a split bundle
    * - 0x04
      - STATE
      - RO
@@ -339,7 +337,7 @@ Per-core registers, at ``0x400 + 64*k``:
 
 State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception.
 
-START is accepted only while the core is halted (STATE bit 5) and is ignored otherwise. It starts the core at ENTRY and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not in a delay slot (:doc:`pipeline`). The bundles already issued complete, and the core then reports halted.
+START is accepted only while the core is halted (STATE bit 5) and is ignored otherwise. It starts the core at ENTRY with no branch pending and the interrupt mask clear, and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not between the issue cycles of a split bundle (:doc:`pipeline`), also inside delay slots. The bundles already issued complete, and the core then reports halted in state halted. The debug module's RESUME continues such a core where it stopped (Debug port below).
 
 Transfer controller registers, at ``0x800 + 32*k``:
 
@@ -554,16 +552,72 @@ Boot ends when every task's core has been released or the task has been marked u
 Interrupts
 ----------
 
-The interrupt controller has 32 sources. Sources 0 to ``IRQ_LINES-1`` are the ``irq_in`` lines, and a rising edge after the synchroniser makes a line pending. Source ``16 + 2*k`` is core *k*'s bus-error event and source ``17 + 2*k`` its uncorrectable-error event. Other sources never become pending. The same events also set IRQ_STATUS bits 4 and 5 for the host.
+The interrupt controller has 32 sources, each with a pending bit in IRQ_PENDING and a route register IRQ_ROUTE_s that holds its task, enable and priority. Sources 0 to ``IRQ_LINES-1`` are the ``irq_in`` lines, and a rising edge after the synchroniser makes a line pending. The other sources are cluster events, each pending from a one-cycle event:
 
-IRQ_ROUTE_s routes source *s* to task TASK, and so to the core that runs it through the remap table. Among the pending and enabled sources routed to a running core's task, the one with the highest PRIORITY is offered to the core, the lowest source number first on a tie. When the core takes it (:doc:`isa`), its pending bit is cleared and the core continues at ``VBASE + 4*(s+1)``. A source routed to a task whose core is not running stays pending.
+.. list-table::
+   :header-rows: 1
 
-The interrupt controller is not in the current RTL. Only IRQ_STATUS and ``irq_host`` report events.
+   * - source
+     - event
+     - CAUSE when taken
+   * - 0 to ``IRQ_LINES-1``
+     - rising edge of ``irq_in`` line *s*
+     - 4
+   * - 16
+     - boot done (the event of IRQ_STATUS bit 0)
+     - 4
+   * - 17
+     - boot error (bit 1)
+     - 4
+   * - 18
+     - every assigned task ended (bit 2)
+     - 4
+   * - 19
+     - a core takes an illegal-bundle exception or halts for an unrepairable fault (bit 3)
+     - 4
+   * - 20
+     - an uncorrectable ECC error in any data TCM (bit 4)
+     - 4
+   * - 21
+     - a bus error on a core's load-store remote access
+     - 2
+   * - 22
+     - a firewall refusal (bit 6)
+     - 4
+   * - 23
+     - a transfer controller ends a descriptor chain started through its XFER registers without error
+     - 4
+   * - 24
+     - a transfer controller ends such a chain with an error
+     - 4
+   * - 25 to 31, and ``IRQ_LINES`` to 15
+     - never pending
+     -
+
+Transfers that the coordinator starts during boot raise neither source 23 nor 24. The same events still set their IRQ_STATUS bits for the host, which IRQ_PENDING does not affect.
+
+IRQ_ROUTE_s routes source *s* to task TASK, and so to the core that runs it through the remap table, which is read at the time of delivery. An interrupt therefore follows its task when the task is rebound to another core. Among the pending sources with ENABLE set that are routed to a running core's task, the one with the highest PRIORITY is offered to the core, the lowest source number first on a tie. A core takes the offered interrupt at its next eligible bundle boundary (:doc:`isa`). Its pending bit is then cleared, EPC and CAUSE are written, the interrupt mask is set and the core continues at ``VBASE + 4*(s+1)`` modulo PTCM_DEPTH. A source routed to a task whose core is not running, or that no core runs, stays pending. A task number at or above NUM_CORES names no task.
+
+The host clears pending bits with IRQ_PENDING (W1C). An event that arrives while its source is pending is merged with it and taken once. The following meet on one pending bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests in one cycle
+     - outcome
+   * - an event and a host clear
+     - the bit stays set
+   * - an event and the take of the same source
+     - the bit stays set, and the source is taken again after the handler
+   * - a host clear or a route change and the take of an interrupt already offered
+     - order free: the core may still take the interrupt it was offered, once
+
+Software on a core can read IRQ_PENDING and IRQ_ROUTE through the register block. Their writes follow the access rights below.
 
 Debug port
 ----------
 
-The TAP follows IEEE 1149.1 with a 4-bit instruction register. After Test-Logic-Reset, entered by ``jtag_trst_n`` or by five ``jtag_tck`` cycles with ``jtag_tms`` high, IDCODE is selected. Capture-IR loads 0001. ``jtag_tdo`` is driven low outside the Shift-IR and Shift-DR states.
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. After Test-Logic-Reset, entered by ``jtag_trst_n`` or by five ``jtag_tck`` cycles with ``jtag_tms`` high, IDCODE is selected. Capture-IR loads 0001. ``jtag_tdo`` is driven low outside the Shift-IR and Shift-DR states. Data registers shift least significant bit first.
 
 .. list-table::
    :header-rows: 1
@@ -576,7 +630,7 @@ The TAP follows IEEE 1149.1 with a 4-bit instruction register. After Test-Logic-
      - 32 bits, 0x1504_7001 (version 1, part number 0x5047, manufacturer field zero)
    * - DEBUG
      - 1000
-     - debug access register of the debug module. Its length and format are not yet specified, and tests must not rely on them
+     - 68 bits, the debug access register below
    * - BYPASS
      - 1111
      - 1 bit, captures 0
@@ -584,16 +638,118 @@ The TAP follows IEEE 1149.1 with a 4-bit instruction register. After Test-Logic-
      -
      - BYPASS
 
-The debug module is a crossbar initiator with the host's rights. While ``rst_n`` is asserted it answers every debug access busy.
+The debug module behind DEBUG runs one command at a time. A command is shifted in and starts at Update-DR. Its result is shifted out by the next scan, whose Capture-DR loads the register as follows:
 
-The current RTL has the TAP with IDCODE and BYPASS but no debug module. DEBUG selects a register that captures zero and has no effect, and the debug initiator of the crossbar stays idle.
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - shifted in (Update-DR)
+     - shifted out (Capture-DR)
+   * - [31:0]
+     - DATA
+     - RESULT, the read data of the last command that completed
+   * - [63:32]
+     - ADDR
+     - [33:32] STATUS: 0 OK, 1 ERROR, 3 BUSY. [41:34] HALTED, a bit per core. [63:42] zero
+   * - [67:64]
+     - OP
+     - OP of the last command that completed
+
+STATUS is BUSY while a command runs, while ``rst_n`` is asserted and while the clock side still owes responses of an access aborted by ``jtag_trst_n``. RESULT is zero while STATUS is BUSY. A scan whose Capture-DR reported BUSY starts no command at its Update-DR, so a probe repeats a command until the capture of the scan that carries it reports OK or ERROR. An OP of 0 (NOP) starts nothing and only reads the status. HALTED shows each core's halted flag (STATE bit 5) at the time of capture.
+
+.. list-table::
+   :header-rows: 1
+
+   * - OP
+     - command
+     - ADDR
+     - completes, and RESULT
+   * - 0
+     - NOP
+     -
+     - nothing runs
+   * - 1
+     - HALT
+     - [18:16] core
+     - once the request is delivered. The core halts at its next bundle boundary that is not between the issue cycles of a split bundle
+   * - 2
+     - RESUME
+     - [18:16] core
+     - once the core runs again
+   * - 3
+     - STEP
+     - [18:16] core
+     - once the core has issued one bundle and halted again
+   * - 4
+     - STATUS
+     - [18:16] core
+     - at once. [9:0] PC, [19:16] STATE code, [20] running, [21] halted, [23:22] halt reason (0 other, 1 halt request, 2 step, 3 breakpoint), [25:24] breakpoint that hit
+   * - 5
+     - REG_READ
+     - [18:16] core, [10:8] space, [5:0] index
+     - within eight cycles, the register's value
+   * - 6
+     - REG_WRITE
+     - as REG_READ, DATA the value
+     - within eight cycles
+   * - 7
+     - MEM_READ
+     - cluster address
+     - when the read response arrives, the 32-bit word at ADDR with bits [1:0] taken as zero
+   * - 8
+     - MEM_WRITE
+     - cluster address, DATA the word
+     - when the write response arrives
+   * - 9
+     - BP_WRITE
+     - [18:16] core, [1:0] breakpoint
+     - at once. DATA [9:0] bundle address, [31] ENABLE
+   * - 10
+     - BP_READ
+     - [18:16] core, [1:0] breakpoint
+     - at once, the breakpoint as BP_WRITE wrote it
+
+A command ends with ERROR when its core index is at or above NUM_CORES, when OP is 11 or above, when a memory access gets an error response (a firewall refusal answers DECERR), and in the cases below. Nothing is changed by a command that ends with ERROR, except a memory access that the target took.
+
+RESUME and STEP need the core halted in state halted (code 9) with no boot running. RESUME continues where the core stopped. The bundle that the core would have issued next is kept as PC when it halts, together with the loop state and the delay slots still owed to a taken branch, so a core halted in a delay slot resumes in it. After a HALT operation the core resumes at the bundle after it in execution order, with no branch pending. STEP issues exactly one bundle from PC, with all its issue cycles when it is split, and halts again before the next one with halt reason 2. A stepped branch therefore leaves its delay slots to the following steps. A stepped illegal bundle takes the exception and the core halts before the vector bundle. No interrupt is taken at the boundary that a STEP or RESUME starts from, or at the end of a step.
+
+Each core has four breakpoints. A core halts with halt reason 3 before the first issue cycle of a bundle whose address matches an enabled breakpoint, also in a delay slot or at an interrupt vector, except for the first bundle that issues after a RESUME or a STEP, so a resumed core moves past the breakpoint that stopped it. A breakpoint and an interrupt at one boundary: the breakpoint wins and the interrupt stays pending. The breakpoint registers are in the ``clk`` domain, keep their values while their core runs and are cleared by ``rst_n``.
+
+REG_READ and REG_WRITE need the core halted with no boot running, and an index inside the space:
+
+.. list-table::
+   :header-rows: 1
+
+   * - space
+     - contents
+     - index
+   * - 0
+     - general registers
+     - 0 to NUM_REGS-1
+   * - 1
+     - predicates, in bit 0. Writes to ``p0`` are dropped
+     - 0 to 7
+   * - 2
+     - accumulator bits [31:0]
+     - 0 to 3
+   * - 3
+     - accumulator bits [39:32], in bits [7:0]
+     - 0 to 3
+   * - 4
+     - control: 0 PC, 1 loop levels active ([0] level 0, [1] level 1), 2 loop 0 start, 3 loop 0 end, 4 loop 0 count, 5 loop 1 start, 6 loop 1 end, 7 loop 1 count, 8 EPC, 9 CAUSE, 10 interrupt mask in bit 0, 11 taken branches owed (read only: [1:0] count of delay slots still to issue)
+     - 0 to 11
+
+Addresses and loop starts and ends are bundle addresses in bits [9:0], loop counts are 16 bits. A write of PC drops the delay slots owed, so the core resumes exactly at the written PC. A write to index 11 is ignored and completes OK.
+
+MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17) with the host's rights under the firewall, as one-beat accesses with the strobes of the addressed word. A HALT, RESUME or STEP of a core that is already in the requested state completes OK without effect, except that RESUME and STEP follow the rules above.
 
 Resets
 ------
 
 ``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: the AXI4-Lite ready signals are low, and the AXI4 manager drives no valid and accepts no response. The testbench resets its AXI partners with it, because the cluster neither completes nor expects a transfer begun before the reset. The ready signals stay low in the first cycle after release and rise in the second, so a request presented in the first cycle is accepted one cycle later. The data TCMs are then initialised (:doc:`memory`), and accesses to them wait until that is done. Program TCMs and their marks keep their contents. The TAP keeps its state.
 
-``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug access in flight is aborted. The clock side then discards the responses still owed to the aborted access and answers busy until none remain. Without the debug module, ``jtag_trst_n`` in the current RTL resets the TAP alone.
+``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug command in flight is aborted: a memory access that the crossbar has taken still completes at its target, but the clock side discards the responses still owed to it and answers BUSY until none remain. A core halt request already delivered stays in effect. A reset of ``rst_n`` alone aborts a running command too, and the capture reports BUSY until ``rst_n`` is released and the clock side is idle. Breakpoints are then cleared.
 
 Where requests meet
 -------------------

@@ -497,3 +497,96 @@ Coordinator, register block and firewall
      - bit *i*: initiator port *i* had a write refused in this cycle. Address and AXI-numbered initiator of the lowest such port, for FW_ADDR and FW_INFO
 
 The coordinator samples ``diag_done`` in the cycle after the ``selftest_done`` pulse, and ``engine_kat_pass`` and ``guard_port_pass`` two cycles after the later of ``engine_kat_done`` and ``guard_done``, so each level must be valid by then. The ``key_done`` pulse must come no later than that cycle. An engine must drop ``engine_error`` in the cycle after it takes ``engine_start``, because the coordinator ignores the error level only in the cycle of the start. The coordinator holds ``engine_target`` and ``engine_length`` after a start, and keeps a direct transfer request unchanged until ``xfer_direct_ready`` takes it. A request is withdrawn untaken only when its core is stopped at the barrier or its master loses the role.
+
+Interrupts and debug
+--------------------
+
+The interrupt controller (``pg_irq``) and the debug module (``pg_debug`` on the ``clk`` side, with its TCK side beside ``pg_tap``) reach each core through the ports below. Their register and TAP views are specified in :doc:`interface`. CTRL.HALT of the register block and the debug module's HALT share the core's ``core_halt_req``, which ``pg_cluster`` forms as their OR.
+
+Interrupt ports of ``pg_core``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``irq_valid``
+     - in
+     - 1
+     - an interrupt is offered, from a register of ``pg_irq``
+   * - ``irq_source``
+     - in
+     - 5
+     - the offered source
+   * - ``irq_take``
+     - out
+     - 1
+     - registered pulse, the core took the source in ``irq_take_source`` in the cycle before
+   * - ``irq_take_source``
+     - out
+     - 5
+     - the source taken
+
+The core decides in ID, in a cycle where ``irq_valid`` is high and the boundary is eligible, and writes EPC, CAUSE and its interrupt mask in that cycle's edge. ``pg_irq`` clears the pending bit of ``irq_take_source`` in the cycle it sees ``irq_take`` and offers the next source no later than two cycles after that. The mask keeps a stale offer from being taken in between, because it is set from the take until a RETI takes effect, at least five cycles later. An assertion in the interrupt checker fails when a core takes a source that was not pending when it was offered.
+
+Debug ports of ``pg_core``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``dbg_resume``
+     - in
+     - 1
+     - pulse, continue from the kept state. Ignored unless the core is halted
+   * - ``dbg_step``
+     - in
+     - 1
+     - pulse, issue one bundle from the kept state and halt again. Ignored unless the core is halted
+   * - ``dbg_bp_enable``
+     - in
+     - 4
+     - breakpoint enables, static while the core runs
+   * - ``dbg_bp_addr``
+     - in
+     - 4 x 10
+     - breakpoint bundle addresses
+   * - ``dbg_halt_reason``
+     - out
+     - 2
+     - reason of the last halt (``PG_HALT_*``), valid while halted
+   * - ``dbg_bp_hit``
+     - out
+     - 2
+     - breakpoint that caused the last halt
+   * - ``dbg_pc``
+     - out
+     - 10
+     - the bundle address the core resumes at, valid while halted
+   * - ``dbg_reg_valid``
+     - in
+     - 1
+     - pulse, a register access. Sent only while the core is halted, and not again before ``dbg_reg_done``
+   * - ``dbg_reg_write``, ``dbg_reg_space``, ``dbg_reg_index``, ``dbg_reg_wdata``
+     - in
+     - 1, 3, 6, 32
+     - the access, held from ``dbg_reg_valid`` until ``dbg_reg_done``
+   * - ``dbg_reg_done``
+     - out
+     - 1
+     - pulse, one to four cycles after ``dbg_reg_valid``
+   * - ``dbg_reg_error``, ``dbg_reg_rdata``
+     - out
+     - 1, 32
+     - valid with ``dbg_reg_done``. Error for an index outside the space or a core that is not halted
+
+``pg_core`` passes spaces 0 to 3 to ``pg_exec`` and answers space 4 from the front end. ``pg_exec`` has the port ``dbg_valid``, ``dbg_write``, ``dbg_space`` (2 bits, spaces 0 to 3), ``dbg_index``, ``dbg_wdata`` and ``dbg_rdata``, where ``dbg_rdata`` is registered and valid in the cycle after ``dbg_valid``, and a write takes effect at the edge that ends the ``dbg_valid`` cycle. It reads general registers through the control read port and accumulators through unit 0's accumulator read index, and writes through unit 0's write ports, which are idle while the core is halted.
+
+The debug module keeps the breakpoint registers and delivers commands to the cores. Its crossbar initiator is port ``2*NUM_CORES+1`` with the AXI ID 17. The two clock domains meet in a four-phase handshake whose request and acknowledge pass through ``pg_sync``, and whose command and result registers hold still while the other side samples them.

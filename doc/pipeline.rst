@@ -146,4 +146,4 @@ CALL's link write goes down unit 0 as a register write: it passes through unit 0
 Exceptions, interrupts and halts
 --------------------------------
 
-The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request or a debug step takes effect at a bundle boundary in ID under the same rules. A halt request (CTRL.HALT in the core's register block) waits for a boundary that is not in a delay slot, that is, until neither of the last two issued bundles was a taken branch. A split bundle is never interrupted, halted or stepped between its issue cycles.
+The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request, a breakpoint or the end of a debug step takes effect at a bundle boundary in ID in the same way: the bundle waiting in ID does not issue, the older bundles complete, and the bundles behind it are discarded. A halt request (CTRL.HALT or the debug module's HALT) and a breakpoint may stop the core inside delay slots, so the taken branches still owed are kept with the bundle address and the loop state for a resume. An interrupt waits for a boundary that is not in a delay slot, that is, until neither of the last two issued bundles was a taken branch. A split bundle is never interrupted, halted or stepped between its issue cycles.

@@ -149,8 +149,16 @@
 #define PG_IRQ_ROUTE_PRIO_SHIFT 4
 #define PG_IRQ_ROUTE_PRIO_MASK  0x000000F0u
 #define PG_IRQ_SOURCES          32u
-#define PG_IRQ_SRC_BUS(k)       (16u + 2u * (unsigned)(k))
-#define PG_IRQ_SRC_ECC(k)       (17u + 2u * (unsigned)(k))
+#define PG_IRQ_SRC_LINE(n)      ((unsigned)(n))
+#define PG_IRQ_SRC_BOOT_DONE    16u
+#define PG_IRQ_SRC_BOOT_ERROR   17u
+#define PG_IRQ_SRC_TASKS_ENDED  18u
+#define PG_IRQ_SRC_EXCEPTION    19u
+#define PG_IRQ_SRC_ECC          20u
+#define PG_IRQ_SRC_BUS_ERROR    21u
+#define PG_IRQ_SRC_FIREWALL     22u
+#define PG_IRQ_SRC_XFER_DONE    23u
+#define PG_IRQ_SRC_XFER_ERROR   24u
 #define PG_IRQ_VECTOR(vbase, s) (((unsigned)(vbase) + 4u * ((unsigned)(s) + 1u)) % PG_PTCM_DEPTH)
 
 /* per-core block */

@@ -10,7 +10,9 @@ module pg_accfile #(
     output wire [    NUM_UNITS*`PG_ACC_W-1:0] read_data,
     input  wire [              NUM_UNITS-1:0] write_enable,
     input  wire [NUM_UNITS*`PG_ACC_IDX_W-1:0] write_index,
-    input  wire [    NUM_UNITS*`PG_ACC_W-1:0] write_data
+    input  wire [    NUM_UNITS*`PG_ACC_W-1:0] write_data,
+    input  wire [          `PG_ACC_IDX_W-1:0] debug_index,
+    output wire [              `PG_ACC_W-1:0] debug_data
 );
 
   wire [NUM_ACC*`PG_ACC_W-1:0] acc_flat;
@@ -54,5 +56,7 @@ module pg_accfile #(
       assign read_data[u*`PG_ACC_W+:`PG_ACC_W] = acc_flat[index*`PG_ACC_W+:`PG_ACC_W];
     end
   endgenerate
+
+  assign debug_data = acc_flat[debug_index*`PG_ACC_W+:`PG_ACC_W];
 
 endmodule

@@ -134,6 +134,9 @@ module pg_core #(
   wire [    `PG_NUM_PREDS-1:0] pred_state;
   wire [               RW-1:0] ctrl_read_addr;
   wire [                 31:0] ctrl_read_data;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [                 31:0] exec_dbg_rdata;
+  // verilator lint_on UNUSEDSIGNAL
 
   wire [                  1:0] mem_valid;
   wire [              2*3-1:0] mem_op;
@@ -290,7 +293,13 @@ module pg_core #(
       .pred_write_value   (pred_write_value),
       .acc_write_enable   (acc_write_enable),
       .acc_write_index    (acc_write_index),
-      .acc_write_value    (acc_write_value)
+      .acc_write_value    (acc_write_value),
+      .dbg_valid          (1'b0),
+      .dbg_write          (1'b0),
+      .dbg_space          (2'd0),
+      .dbg_index          ({RW{1'b0}}),
+      .dbg_wdata          (32'd0),
+      .dbg_rdata          (exec_dbg_rdata)
   );
 
   pg_selftest #(

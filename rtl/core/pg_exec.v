@@ -49,16 +49,53 @@ module pg_exec #(
     output wire [NUM_UNITS-1:0] pred_write_value,
     output wire [NUM_UNITS-1:0] acc_write_enable,
     output wire [NUM_UNITS*`PG_ACC_IDX_W-1:0] acc_write_index,
-    output wire [NUM_UNITS*`PG_ACC_W-1:0] acc_write_value
+    output wire [NUM_UNITS*`PG_ACC_W-1:0] acc_write_value,
+    input wire dbg_valid,
+    input wire dbg_write,
+    input wire [1:0] dbg_space,
+    input wire [`PG_REG_IDX_W-1:0] dbg_index,
+    input wire [31:0] dbg_wdata,
+    output wire [31:0] dbg_rdata
 );
 
   localparam LSU_BASE = NUM_UNITS - 2;
   localparam FORWARD_W = 2 * NUM_UNITS;
   localparam CAPTURE_SLOT_W = 3;
 
+  localparam [1:0] SPACE_GPR = 2'd0;
+  localparam [1:0] SPACE_PRED = 2'd1;
+  localparam [1:0] SPACE_ACC_LO = 2'd2;
+  localparam [1:0] SPACE_ACC_HI = 2'd3;
+
+  // debug access of a halted core, on the control read port and unit 0's write ports, which
+  // are idle while the core is halted. The rf_write outputs do not show debug writes.
+  wire dbg_gpr = dbg_valid && (dbg_space == SPACE_GPR);
+  wire dbg_pred = dbg_valid && (dbg_space == SPACE_PRED);
+  wire dbg_acc = dbg_valid && ((dbg_space == SPACE_ACC_LO) || (dbg_space == SPACE_ACC_HI));
+  wire dbg_gpr_write = dbg_gpr && dbg_write;
+  wire dbg_pred_write = dbg_pred && dbg_write;
+  wire dbg_acc_write = dbg_acc && dbg_write;
+  wire [`PG_ACC_IDX_W-1:0] dbg_acc_index = dbg_index[`PG_ACC_IDX_W-1:0];
+  wire [`PG_PRED_IDX_W-1:0] dbg_pred_index = dbg_index[`PG_PRED_IDX_W-1:0];
+  wire [`PG_ACC_W-1:0] dbg_acc_value;
+  wire [31:0] regfile_ctrl_data;
+
   // register read in rr
   wire [NUM_UNITS*32-1:0] read_a_data;
   wire [NUM_UNITS*32-1:0] read_b_data;
+  wire [NUM_UNITS-1:0] regfile_write_enable;
+  wire [NUM_UNITS*`PG_REG_IDX_W-1:0] regfile_write_addr;
+  wire [NUM_UNITS*32-1:0] regfile_write_data;
+  wire [NUM_UNITS-1:0] regfile_write_load;
+
+  assign regfile_write_enable = rf_write_enable | {{(NUM_UNITS - 1) {1'b0}}, dbg_gpr_write};
+  assign regfile_write_addr[`PG_REG_IDX_W-1:0] = dbg_gpr_write ? dbg_index :
+      rf_write_addr[`PG_REG_IDX_W-1:0];
+  assign regfile_write_addr[NUM_UNITS*`PG_REG_IDX_W-1:`PG_REG_IDX_W] =
+      rf_write_addr[NUM_UNITS*`PG_REG_IDX_W-1:`PG_REG_IDX_W];
+  assign regfile_write_data = {rf_write_data[NUM_UNITS*32-1:32], dbg_gpr_write ? dbg_wdata :
+      rf_write_data[31:0]};
+  assign regfile_write_load = rf_write_load & ~{{(NUM_UNITS - 1) {1'b0}}, dbg_gpr_write};
 
   pg_regfile #(
       .NUM_UNITS(NUM_UNITS),
@@ -70,12 +107,12 @@ module pg_exec #(
       .read_a_data(read_a_data),
       .read_b_addr(issue_read_b),
       .read_b_data(read_b_data),
-      .ctrl_read_addr(ctrl_read_addr),
-      .ctrl_read_data(ctrl_read_data),
-      .write_enable(rf_write_enable),
-      .write_addr(rf_write_addr),
-      .write_data(rf_write_data),
-      .write_load(rf_write_load)
+      .ctrl_read_addr(dbg_gpr ? dbg_index : ctrl_read_addr),
+      .ctrl_read_data(regfile_ctrl_data),
+      .write_enable(regfile_write_enable),
+      .write_addr(regfile_write_addr),
+      .write_data(regfile_write_data),
+      .write_load(regfile_write_load)
   );
 
   // operands that are not read never take a forwarding path
@@ -446,14 +483,40 @@ module pg_exec #(
   assign pred_write_enable = unit_pred_request & {NUM_UNITS{write_allowed}};
   assign acc_write_enable  = unit_acc_request & {NUM_UNITS{write_allowed}};
 
+  assign ctrl_read_data = regfile_ctrl_data;
+
+  // debug writes take unit 0's predicate and accumulator ports
+  wire [NUM_UNITS-1:0] predfile_write_enable = pred_write_enable |
+      {{(NUM_UNITS - 1) {1'b0}}, dbg_pred_write};
+  wire [NUM_UNITS*`PG_PRED_IDX_W-1:0] predfile_write_index = {
+    pred_write_index[NUM_UNITS*`PG_PRED_IDX_W-1:`PG_PRED_IDX_W],
+    dbg_pred_write ? dbg_pred_index : pred_write_index[`PG_PRED_IDX_W-1:0]
+  };
+  wire [NUM_UNITS-1:0] predfile_write_value = {
+    pred_write_value[NUM_UNITS-1:1], dbg_pred_write ? dbg_wdata[0] : pred_write_value[0]
+  };
+
+  wire [`PG_ACC_W-1:0] dbg_acc_merged = (dbg_space == SPACE_ACC_LO) ?
+      {dbg_acc_value[`PG_ACC_W-1:32], dbg_wdata} : {dbg_wdata[`PG_ACC_W-33:0], dbg_acc_value[31:0]};
+  wire [NUM_UNITS-1:0] accfile_write_enable = acc_write_enable |
+      {{(NUM_UNITS - 1) {1'b0}}, dbg_acc_write};
+  wire [NUM_UNITS*`PG_ACC_IDX_W-1:0] accfile_write_index = {
+    acc_write_index[NUM_UNITS*`PG_ACC_IDX_W-1:`PG_ACC_IDX_W],
+    dbg_acc_write ? dbg_acc_index : acc_write_index[`PG_ACC_IDX_W-1:0]
+  };
+  wire [NUM_UNITS*`PG_ACC_W-1:0] accfile_write_data = {
+    acc_write_value[NUM_UNITS*`PG_ACC_W-1:`PG_ACC_W],
+    dbg_acc_write ? dbg_acc_merged : acc_write_value[`PG_ACC_W-1:0]
+  };
+
   pg_predfile #(
       .NUM_UNITS(NUM_UNITS)
   ) u_predfile (
       .clk(clk),
       .rst_n(rst_n),
-      .write_enable(pred_write_enable),
-      .write_index(pred_write_index),
-      .write_value(pred_write_value),
+      .write_enable(predfile_write_enable),
+      .write_index(predfile_write_index),
+      .write_value(predfile_write_value),
       .pred_state(pred_state)
   );
 
@@ -464,9 +527,32 @@ module pg_exec #(
       .rst_n(rst_n),
       .read_index(acc_read_index),
       .read_data(acc_read_data),
-      .write_enable(acc_write_enable),
-      .write_index(acc_write_index),
-      .write_data(acc_write_value)
+      .write_enable(accfile_write_enable),
+      .write_index(accfile_write_index),
+      .write_data(accfile_write_data),
+      .debug_index(dbg_acc_index),
+      .debug_data(dbg_acc_value)
   );
+
+  // debug read data, registered
+  reg [31:0] dbg_rdata_reg;
+  reg [31:0] dbg_rdata_next;
+
+  always @* begin
+    case (dbg_space)
+      SPACE_GPR: dbg_rdata_next = regfile_ctrl_data;
+      SPACE_PRED: dbg_rdata_next = {31'd0, pred_state[dbg_pred_index]};
+      SPACE_ACC_LO: dbg_rdata_next = dbg_acc_value[31:0];
+      default: dbg_rdata_next = {{(64 - `PG_ACC_W) {1'b0}}, dbg_acc_value[`PG_ACC_W-1:32]};
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (dbg_valid) begin
+      dbg_rdata_reg <= dbg_rdata_next;
+    end
+  end
+
+  assign dbg_rdata = dbg_rdata_reg;
 
 endmodule

@@ -372,4 +372,74 @@
 `define PG_ID_HOST            5'd16
 `define PG_ID_DEBUG           5'd17
 
+// interrupt sources
+`define PG_IRQ_SOURCES        32
+`define PG_IRQ_SRC_W          5
+`define PG_IRQ_SRC_BOOT_DONE  5'd16
+`define PG_IRQ_SRC_BOOT_ERROR 5'd17
+`define PG_IRQ_SRC_TASKS_END  5'd18
+`define PG_IRQ_SRC_EXCEPTION  5'd19
+`define PG_IRQ_SRC_ECC        5'd20
+`define PG_IRQ_SRC_BUS_ERROR  5'd21
+`define PG_IRQ_SRC_FIREWALL   5'd22
+`define PG_IRQ_SRC_XFER_DONE  5'd23
+`define PG_IRQ_SRC_XFER_ERROR 5'd24
+`define PG_IRQ_ROUTE_TASK     2:0
+`define PG_IRQ_ROUTE_ENABLE   3
+`define PG_IRQ_ROUTE_PRIO     7:4
+`define PG_CAUSE_IRQ          4'd4
+
+// debug access register of the TAP
+`define PG_DBG_DR_W           68
+`define PG_DBG_DATA           31:0
+`define PG_DBG_ADDR           63:32
+`define PG_DBG_OP             67:64
+`define PG_DBG_STATUS         33:32
+`define PG_DBG_HALTED         41:34
+`define PG_DBG_OP_NOP         4'd0
+`define PG_DBG_OP_HALT        4'd1
+`define PG_DBG_OP_RESUME      4'd2
+`define PG_DBG_OP_STEP        4'd3
+`define PG_DBG_OP_STATUS      4'd4
+`define PG_DBG_OP_REG_READ    4'd5
+`define PG_DBG_OP_REG_WRITE   4'd6
+`define PG_DBG_OP_MEM_READ    4'd7
+`define PG_DBG_OP_MEM_WRITE   4'd8
+`define PG_DBG_OP_BP_WRITE    4'd9
+`define PG_DBG_OP_BP_READ     4'd10
+`define PG_DBG_OK             2'd0
+`define PG_DBG_ERROR          2'd1
+`define PG_DBG_BUSY           2'd3
+`define PG_DBG_ADDR_CORE      18:16
+`define PG_DBG_ADDR_SPACE     10:8
+`define PG_DBG_ADDR_INDEX     5:0
+`define PG_DBG_BP_ENABLE      31
+`define PG_NUM_BREAKPOINTS    4
+
+// debug register spaces and control-space indices
+`define PG_DBG_SPACE_W        3
+`define PG_DBG_SPACE_GPR      3'd0
+`define PG_DBG_SPACE_PRED     3'd1
+`define PG_DBG_SPACE_ACC_LO   3'd2
+`define PG_DBG_SPACE_ACC_HI   3'd3
+`define PG_DBG_SPACE_CTRL     3'd4
+`define PG_DBG_CTRL_PC        6'd0
+`define PG_DBG_CTRL_LOOP_ON   6'd1
+`define PG_DBG_CTRL_L0_START  6'd2
+`define PG_DBG_CTRL_L0_END    6'd3
+`define PG_DBG_CTRL_L0_COUNT  6'd4
+`define PG_DBG_CTRL_L1_START  6'd5
+`define PG_DBG_CTRL_L1_END    6'd6
+`define PG_DBG_CTRL_L1_COUNT  6'd7
+`define PG_DBG_CTRL_EPC       6'd8
+`define PG_DBG_CTRL_CAUSE     6'd9
+`define PG_DBG_CTRL_IMASK     6'd10
+`define PG_DBG_CTRL_BRANCHES  6'd11
+
+// reason of the last halt, as the debug module reports it
+`define PG_HALT_OTHER         2'd0
+`define PG_HALT_REQUEST       2'd1
+`define PG_HALT_STEP          2'd2
+`define PG_HALT_BREAKPOINT    2'd3
+
 `endif

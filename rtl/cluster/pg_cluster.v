@@ -92,7 +92,10 @@ module pg_cluster #(
   localparam LW = `PG_BUS_LEN_W;
   localparam IW = `PG_AXI_ID_W;
   localparam PC_W = `PG_PC_W;
-  localparam DEBUG_DR_W = 40;
+  localparam DEBUG_DR_W = `PG_DBG_DR_W;
+  localparam SRC_W = `PG_IRQ_SRC_W;
+  localparam BP = `PG_NUM_BREAKPOINTS;
+  localparam SPACE_W = `PG_DBG_SPACE_W;
   localparam CLIENTS = 3;
   localparam CLIENT_XFER = 0;
   localparam CLIENT_TEST = 1;
@@ -207,6 +210,30 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] core_exception;
   wire [                 NUM_CORES*PC_W-1:0] core_epc;
   wire [                    NUM_CORES*4-1:0] core_cause;
+
+  // interrupt offers and takes
+  wire [                      NUM_CORES-1:0] irq_offer_valid;
+  wire [                NUM_CORES*SRC_W-1:0] irq_offer_source;
+  wire [                      NUM_CORES-1:0] irq_take;
+  wire [                NUM_CORES*SRC_W-1:0] irq_take_source;
+
+  // debug requests to the cores
+  wire [                      NUM_CORES-1:0] dbg_halt_req;
+  wire [                      NUM_CORES-1:0] dbg_resume;
+  wire [                      NUM_CORES-1:0] dbg_step;
+  wire [                   NUM_CORES*BP-1:0] dbg_bp_enable;
+  wire [              NUM_CORES*BP*PC_W-1:0] dbg_bp_addr;
+  wire [                    NUM_CORES*2-1:0] dbg_halt_reason;
+  wire [                    NUM_CORES*2-1:0] dbg_bp_hit;
+  wire [                 NUM_CORES*PC_W-1:0] dbg_pc;
+  wire [                      NUM_CORES-1:0] dbg_reg_valid;
+  wire [                      NUM_CORES-1:0] dbg_reg_write;
+  wire [              NUM_CORES*SPACE_W-1:0] dbg_reg_space;
+  wire [                    NUM_CORES*6-1:0] dbg_reg_index;
+  wire [                   NUM_CORES*32-1:0] dbg_reg_wdata;
+  wire [                      NUM_CORES-1:0] dbg_reg_done;
+  wire [                      NUM_CORES-1:0] dbg_reg_error;
+  wire [                   NUM_CORES*32-1:0] dbg_reg_rdata;
   wire [                   NUM_CORES*32-1:0] perf_cycles;
   wire [                   NUM_CORES*32-1:0] perf_bundles;
   wire [                   NUM_CORES*32-1:0] perf_interlock;
@@ -335,6 +362,25 @@ module pg_cluster #(
           .core_exception        (core_exception[gk]),
           .core_epc              (core_epc[gk*PC_W+:PC_W]),
           .core_cause            (core_cause[gk*4+:4]),
+          .irq_valid             (irq_offer_valid[gk]),
+          .irq_source            (irq_offer_source[gk*SRC_W+:SRC_W]),
+          .irq_take              (irq_take[gk]),
+          .irq_take_source       (irq_take_source[gk*SRC_W+:SRC_W]),
+          .dbg_resume            (dbg_resume[gk]),
+          .dbg_step              (dbg_step[gk]),
+          .dbg_bp_enable         (dbg_bp_enable[gk*BP+:BP]),
+          .dbg_bp_addr           (dbg_bp_addr[gk*BP*PC_W+:BP*PC_W]),
+          .dbg_halt_reason       (dbg_halt_reason[gk*2+:2]),
+          .dbg_bp_hit            (dbg_bp_hit[gk*2+:2]),
+          .dbg_pc                (dbg_pc[gk*PC_W+:PC_W]),
+          .dbg_reg_valid         (dbg_reg_valid[gk]),
+          .dbg_reg_write         (dbg_reg_write[gk]),
+          .dbg_reg_space         (dbg_reg_space[gk*SPACE_W+:SPACE_W]),
+          .dbg_reg_index         (dbg_reg_index[gk*6+:6]),
+          .dbg_reg_wdata         (dbg_reg_wdata[gk*32+:32]),
+          .dbg_reg_done          (dbg_reg_done[gk]),
+          .dbg_reg_error         (dbg_reg_error[gk]),
+          .dbg_reg_rdata         (dbg_reg_rdata[gk*32+:32]),
           .perf_cycles           (perf_cycles[gk*32+:32]),
           .perf_bundles          (perf_bundles[gk*32+:32]),
           .perf_interlock        (perf_interlock[gk*32+:32]),
@@ -911,7 +957,9 @@ module pg_cluster #(
   );
 
   // test access port, its debug register captures zero
-  pg_tap u_tap (
+  pg_tap #(
+      .DEBUG_DR_W(DEBUG_DR_W)
+  ) u_tap (
       .jtag_tck        (jtag_tck),
       .jtag_trst_n     (jtag_trst_n),
       .jtag_tms        (jtag_tms),
@@ -924,6 +972,22 @@ module pg_cluster #(
       .dbg_capture_data({DEBUG_DR_W{1'b0}}),
       .dbg_update_data (debug_update_data)
   );
+
+  // interrupt controller, not built yet
+  assign irq_offer_valid  = {NUM_CORES{1'b0}};
+  assign irq_offer_source = {NUM_CORES * SRC_W{1'b0}};
+
+  // debug module, not built yet
+  assign dbg_halt_req  = {NUM_CORES{1'b0}};
+  assign dbg_resume    = {NUM_CORES{1'b0}};
+  assign dbg_step      = {NUM_CORES{1'b0}};
+  assign dbg_bp_enable = {NUM_CORES * BP{1'b0}};
+  assign dbg_bp_addr   = {NUM_CORES * BP * PC_W{1'b0}};
+  assign dbg_reg_valid = {NUM_CORES{1'b0}};
+  assign dbg_reg_write = {NUM_CORES{1'b0}};
+  assign dbg_reg_space = {NUM_CORES * SPACE_W{1'b0}};
+  assign dbg_reg_index = {NUM_CORES * 6{1'b0}};
+  assign dbg_reg_wdata = {NUM_CORES * 32{1'b0}};
 
   // signals with no consumer in this build
   assign unused_signals = ^{
@@ -939,7 +1003,16 @@ module pg_cluster #(
     init_rsp_err[PORT_DEBUG*2+:2],
     init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
-    selftest_busy
+    selftest_busy,
+    irq_take,
+    irq_take_source,
+    dbg_halt_req,
+    dbg_halt_reason,
+    dbg_bp_hit,
+    dbg_pc,
+    dbg_reg_done,
+    dbg_reg_error,
+    dbg_reg_rdata
   };
 
 endmodule

@@ -18,6 +18,25 @@ module pg_core #(
     output wire core_exception,
     output wire [`PG_PC_W-1:0] core_epc,
     output wire [3:0] core_cause,
+    input wire irq_valid,
+    input wire [`PG_IRQ_SRC_W-1:0] irq_source,
+    output wire irq_take,
+    output wire [`PG_IRQ_SRC_W-1:0] irq_take_source,
+    input wire dbg_resume,
+    input wire dbg_step,
+    input wire [`PG_NUM_BREAKPOINTS-1:0] dbg_bp_enable,
+    input wire [`PG_NUM_BREAKPOINTS*`PG_PC_W-1:0] dbg_bp_addr,
+    output wire [1:0] dbg_halt_reason,
+    output wire [1:0] dbg_bp_hit,
+    output wire [`PG_PC_W-1:0] dbg_pc,
+    input wire dbg_reg_valid,
+    input wire dbg_reg_write,
+    input wire [`PG_DBG_SPACE_W-1:0] dbg_reg_space,
+    input wire [5:0] dbg_reg_index,
+    input wire [31:0] dbg_reg_wdata,
+    output wire dbg_reg_done,
+    output wire dbg_reg_error,
+    output wire [31:0] dbg_reg_rdata,
     output wire [31:0] perf_cycles,
     output wire [31:0] perf_bundles,
     output wire [31:0] perf_interlock,
@@ -402,5 +421,31 @@ module pg_core #(
       .s_dtcm_rsp_err   (s_dtcm_rsp_err),
       .s_dtcm_rsp_last  (s_dtcm_rsp_last)
   );
+
+  // placeholders until the front end takes interrupts and debug requests
+  assign irq_take = 1'b0;
+  assign irq_take_source = {`PG_IRQ_SRC_W{1'b0}};
+  assign dbg_halt_reason = `PG_HALT_OTHER;
+  assign dbg_bp_hit = 2'd0;
+  assign dbg_pc = {`PG_PC_W{1'b0}};
+  assign dbg_reg_done = 1'b0;
+  assign dbg_reg_error = 1'b0;
+  assign dbg_reg_rdata = 32'd0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire placeholder_unused = ^{
+    irq_valid,
+    irq_source,
+    dbg_resume,
+    dbg_step,
+    dbg_bp_enable,
+    dbg_bp_addr,
+    dbg_reg_valid,
+    dbg_reg_write,
+    dbg_reg_space,
+    dbg_reg_index,
+    dbg_reg_wdata
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -29,5 +29,6 @@ rtl/core/pg_operand_hazard.v
 rtl/core/pg_capability.v
 rtl/core/pg_router.v
 rtl/core/pg_decode.v
+rtl/core/pg_boundary.v
 rtl/core/pg_frontend.v
 rtl/core/pg_core.v

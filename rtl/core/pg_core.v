@@ -153,9 +153,8 @@ module pg_core #(
   wire [    `PG_NUM_PREDS-1:0] pred_state;
   wire [               RW-1:0] ctrl_read_addr;
   wire [                 31:0] ctrl_read_data;
-  // verilator lint_off UNUSEDSIGNAL
   wire [                 31:0] exec_dbg_rdata;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [                 31:0] ctrl_dbg_rdata;
 
   wire [                  1:0] mem_valid;
   wire [              2*3-1:0] mem_op;
@@ -191,16 +190,60 @@ module pg_core #(
   wire [          NU*NU*4-1:0] diag_fmap_path;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // register access of a halted core, spaces 0 to 3 in the execution cluster
+  reg                          index_inside;
+
+  always @* begin
+    case (dbg_reg_space)
+      `PG_DBG_SPACE_GPR: index_inside = ({26'd0, dbg_reg_index} < NUM_REGS);
+      `PG_DBG_SPACE_PRED: index_inside = (dbg_reg_index < `PG_NUM_PREDS);
+      `PG_DBG_SPACE_ACC_LO, `PG_DBG_SPACE_ACC_HI: index_inside = (dbg_reg_index < `PG_NUM_ACC);
+      `PG_DBG_SPACE_CTRL: index_inside = (dbg_reg_index <= `PG_DBG_CTRL_BRANCHES);
+      default: index_inside = 1'b0;
+    endcase
+  end
+
+  wire access_ok = dbg_reg_valid && core_halted && index_inside;
+  wire access_exec = access_ok && !dbg_reg_space[2];
+  wire access_ctrl_write = access_ok && dbg_reg_write && (dbg_reg_space == `PG_DBG_SPACE_CTRL);
+
+  reg access_done_reg;
+  reg access_error_reg;
+  reg access_ctrl_reg;
+  reg [31:0] access_ctrl_rdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_done_reg  <= 1'b0;
+      access_error_reg <= 1'b0;
+    end else begin
+      access_done_reg  <= dbg_reg_valid;
+      access_error_reg <= dbg_reg_valid && !access_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dbg_reg_valid) begin
+      access_ctrl_reg       <= dbg_reg_space[2];
+      access_ctrl_rdata_reg <= ctrl_dbg_rdata;
+    end
+  end
+
+  assign dbg_reg_done = access_done_reg;
+  assign dbg_reg_error = access_error_reg;
+  assign dbg_reg_rdata = access_error_reg ? 32'd0 :
+                         access_ctrl_reg ? access_ctrl_rdata_reg : exec_dbg_rdata;
+
   // issue packet into the execution cluster
-  wire [               NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
-  wire [    NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
-  wire [            NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
-  wire [               NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
-  wire [               NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
-  wire [          NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
-  wire [          NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
-  wire [               NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
-  wire [               NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
+  wire [           NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
+  wire [NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
+  wire [        NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
+  wire [           NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
+  wire [           NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
+  wire [      NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
+  wire [      NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
+  wire [           NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
+  wire [           NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
 
   pg_frontend #(
       .CORE_ID  (CORE_ID),
@@ -220,6 +263,21 @@ module pg_core #(
       .core_exception        (core_exception),
       .core_epc              (core_epc),
       .core_cause            (core_cause),
+      .irq_valid             (irq_valid),
+      .irq_source            (irq_source),
+      .irq_take              (irq_take),
+      .irq_take_source       (irq_take_source),
+      .dbg_resume            (dbg_resume),
+      .dbg_step              (dbg_step),
+      .dbg_bp_enable         (dbg_bp_enable),
+      .dbg_bp_addr           (dbg_bp_addr),
+      .dbg_halt_reason       (dbg_halt_reason),
+      .dbg_bp_hit            (dbg_bp_hit),
+      .dbg_pc                (dbg_pc),
+      .debug_write           (access_ctrl_write),
+      .debug_index           (dbg_reg_index),
+      .debug_wdata           (dbg_reg_wdata[15:0]),
+      .debug_rdata           (ctrl_dbg_rdata),
       .perf_cycles           (perf_cycles),
       .perf_bundles          (perf_bundles),
       .perf_interlock        (perf_interlock),
@@ -313,11 +371,11 @@ module pg_core #(
       .acc_write_enable   (acc_write_enable),
       .acc_write_index    (acc_write_index),
       .acc_write_value    (acc_write_value),
-      .dbg_valid          (1'b0),
-      .dbg_write          (1'b0),
-      .dbg_space          (2'd0),
-      .dbg_index          ({RW{1'b0}}),
-      .dbg_wdata          (32'd0),
+      .dbg_valid          (access_exec),
+      .dbg_write          (dbg_reg_write),
+      .dbg_space          (dbg_reg_space[1:0]),
+      .dbg_index          (dbg_reg_index[RW-1:0]),
+      .dbg_wdata          (dbg_reg_wdata),
       .dbg_rdata          (exec_dbg_rdata)
   );
 
@@ -421,31 +479,5 @@ module pg_core #(
       .s_dtcm_rsp_err   (s_dtcm_rsp_err),
       .s_dtcm_rsp_last  (s_dtcm_rsp_last)
   );
-
-  // placeholders until the front end takes interrupts and debug requests
-  assign irq_take = 1'b0;
-  assign irq_take_source = {`PG_IRQ_SRC_W{1'b0}};
-  assign dbg_halt_reason = `PG_HALT_OTHER;
-  assign dbg_bp_hit = 2'd0;
-  assign dbg_pc = {`PG_PC_W{1'b0}};
-  assign dbg_reg_done = 1'b0;
-  assign dbg_reg_error = 1'b0;
-  assign dbg_reg_rdata = 32'd0;
-
-  // verilator lint_off UNUSEDSIGNAL
-  wire placeholder_unused = ^{
-    irq_valid,
-    irq_source,
-    dbg_resume,
-    dbg_step,
-    dbg_bp_enable,
-    dbg_bp_addr,
-    dbg_reg_valid,
-    dbg_reg_write,
-    dbg_reg_space,
-    dbg_reg_index,
-    dbg_reg_wdata
-  };
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -8,7 +8,6 @@ module pg_decode #(
     input  wire                                rst_n,
     input  wire                                hold,
     input  wire                                external_busy,
-    input  wire                                running,
     input  wire [                         2:0] core_task_id,
     input  wire                                if2_valid,
     input  wire [                `PG_PC_W-1:0] if2_pc,
@@ -41,12 +40,18 @@ module pg_decode #(
     input  wire [   4*NUM_UNITS*NUM_UNITS-1:0] fmap_path,
     input  wire                                router_delay_only,
     input  wire                                flush,
-    input  wire                                stop_request,
+    input  wire                                boundary_block,
+    output wire                                frontend_enable,
     output wire                                id_move,
     output wire                                id_issue,
-    output wire                                id_exception,
-    output wire                                id_fault,
-    output wire                                id_stop,
+    output wire                                id_valid,
+    output wire                                id_illegal,
+    output wire                                id_unrepairable,
+    output wire                                id_mark,
+    output wire                                id_split,
+    output wire                                route_first,
+    output wire                                route_wait,
+    output wire                                route_reroute,
     output wire [                `PG_PC_W-1:0] id_pc,
     output wire                                id_branch,
     output wire [                `PG_PC_W-1:0] id_branch_target,
@@ -56,7 +61,11 @@ module pg_decode #(
     output wire [                `PG_PC_W-1:0] id_setup_start,
     output wire [                `PG_PC_W-1:0] id_setup_end,
     output wire                                id_halt,
+    output wire                                id_reti,
     output wire                                pipeline_empty,
+    input  wire [                `PG_PC_W-1:0] sr_epc,
+    input  wire [                         3:0] sr_cause,
+    input  wire [                        31:0] sr_cycles,
     input  wire [           `PG_NUM_PREDS-1:0] pred_state,
     output wire [           `PG_REG_IDX_W-1:0] ctrl_read_addr,
     // jr and loopr use the low bits only
@@ -76,16 +85,7 @@ module pg_decode #(
     output wire [               NUM_UNITS-1:0] issue_captured,
     output wire [             NUM_UNITS*3-1:0] issue_capture_slot,
     output wire                                issue_bundle_valid,
-    output wire [                `PG_PC_W-1:0] issue_pc,
-    output wire                                core_exception,
-    output wire [                `PG_PC_W-1:0] core_epc,
-    output wire [                         3:0] core_cause,
-    output wire [                        31:0] perf_cycles,
-    output wire [                        31:0] perf_bundles,
-    output wire [                        31:0] perf_interlock,
-    output wire [                        31:0] perf_reroutes,
-    output wire [                        31:0] perf_fallback,
-    output wire [                        31:0] perf_fallback_unmarked
+    output wire [                `PG_PC_W-1:0] issue_pc
 );
 
   localparam NU = NUM_UNITS;
@@ -163,22 +163,13 @@ module pg_decode #(
   reg [      NU-1:0] ex3_write_reg;
   reg [   NU*RW-1:0] ex3_index_reg;
 
-  reg [`PG_PC_W-1:0] epc_reg;
-  reg [         3:0] cause_reg;
-  reg                exception_reg;
-  reg [        31:0] cycles_reg;
-  reg [        31:0] bundles_reg;
-  reg [        31:0] interlock_reg;
-  reg [        31:0] reroutes_reg;
-  reg [        31:0] fallback_reg;
-  reg [        31:0] unmarked_reg;
-
   // control outcome kept over the issue cycles of a split bundle
   reg                kept_branch_reg;
   reg [`PG_PC_W-1:0] kept_target_reg;
   reg                kept_setup_reg;
   reg [        15:0] kept_count_reg;
   reg                kept_halt_reg;
+  reg                kept_reti_reg;
 
   // ID register load
   always @(posedge clk) begin
@@ -326,9 +317,9 @@ module pg_decode #(
         case (id_slot_reg[k*`PG_SLOT_W+10+:RW])
           `PG_SR_CORE_ID: slot_immediate[k*32+:32] = CORE_ID;
           `PG_SR_TASK_ID: slot_immediate[k*32+:32] = {29'd0, core_task_id};
-          `PG_SR_EPC: slot_immediate[k*32+:32] = {{(32 - `PG_PC_W) {1'b0}}, epc_reg};
-          `PG_SR_CAUSE: slot_immediate[k*32+:32] = {28'd0, cause_reg};
-          `PG_SR_CYCLE: slot_immediate[k*32+:32] = cycles_reg;
+          `PG_SR_EPC: slot_immediate[k*32+:32] = {{(32 - `PG_PC_W) {1'b0}}, sr_epc};
+          `PG_SR_CAUSE: slot_immediate[k*32+:32] = {28'd0, sr_cause};
+          `PG_SR_CYCLE: slot_immediate[k*32+:32] = sr_cycles;
           default: slot_immediate[k*32+:32] = 32'd0;
         endcase
       end
@@ -375,9 +366,8 @@ module pg_decode #(
   wire             id_stall = (|slot_stall_a) || (|slot_stall_b) || (|own_port_stall) || ctrl_stall;
 
   // stage progress
-  wire             frontend_enable = !hold && !external_busy;
   wire             split;
-  wire             id_go = frontend_enable && (!stop_request || split);
+  wire             id_go = frontend_enable && !boundary_block;
   wire             bad_bundle = id_illegal_reg || id_unrepairable_reg;
 
   // router
@@ -387,10 +377,7 @@ module pg_decode #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   NU-1:0] slot_pending;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire             route_first;
   wire             route_done;
-  wire             route_wait;
-  wire             route_reroute;
 
   pg_router #(
       .NUM_UNITS(NU)
@@ -522,11 +509,14 @@ module pg_decode #(
     unit_pred_write = unit_pred_write & unit_execute;
   end
 
+  assign frontend_enable = !hold && !external_busy;
   assign id_issue = route_done;
-  assign id_exception = id_go && id_valid_reg && !split && id_illegal_reg;
-  assign id_fault = id_go && id_valid_reg && !split && !id_illegal_reg && id_unrepairable_reg;
   assign id_move = id_go && (!id_valid_reg || route_done);
-  assign id_stop = frontend_enable && stop_request && !split;
+  assign id_valid = id_valid_reg;
+  assign id_illegal = id_illegal_reg;
+  assign id_unrepairable = id_unrepairable_reg;
+  assign id_mark = id_mark_reg;
+  assign id_split = split;
   assign id_pc = id_pc_reg;
 
   // control outcome, taken in the first issue cycle
@@ -535,10 +525,11 @@ module pg_decode #(
                                    (id_ctrl_op_reg == `PG_CTRL_JR) ||
                                    (id_ctrl_op_reg == `PG_CTRL_RETI));
   wire [`PG_PC_W-1:0] target_now = (id_ctrl_op_reg == `PG_CTRL_JR) ? ctrl_read_data[`PG_PC_W-1:0] :
-                                   (id_ctrl_op_reg == `PG_CTRL_RETI) ? epc_reg : id_branch_target_reg;
+                                   (id_ctrl_op_reg == `PG_CTRL_RETI) ? sr_epc : id_branch_target_reg;
   wire setup_now = ctrl_taken && ((id_ctrl_op_reg == `PG_CTRL_LOOP) || ctrl_loopr);
   wire [15:0] count_now = ctrl_loopr ? ctrl_read_data[15:0] : id_loop_count_reg;
   wire halt_now = ctrl_taken && (id_ctrl_op_reg == `PG_CTRL_HALT);
+  wire reti_now = ctrl_taken && (id_ctrl_op_reg == `PG_CTRL_RETI);
 
   always @(posedge clk) begin
     if (route_first) begin
@@ -547,6 +538,7 @@ module pg_decode #(
       kept_setup_reg  <= setup_now;
       kept_count_reg  <= count_now;
       kept_halt_reg   <= halt_now;
+      kept_reti_reg   <= reti_now;
     end
   end
 
@@ -558,6 +550,7 @@ module pg_decode #(
   assign id_setup_start = id_return_reg;
   assign id_setup_end = id_loop_end_reg;
   assign id_halt = split ? kept_halt_reg : halt_now;
+  assign id_reti = split ? kept_reti_reg : reti_now;
 
   // issue packet
   always @(posedge clk) begin
@@ -674,66 +667,5 @@ module pg_decode #(
   end
 
   assign pipeline_empty = !(|{issue_valid_reg, ex1_valid_reg, ex2_valid_reg, ex3_valid_reg});
-
-  // exception state
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      epc_reg       <= {`PG_PC_W{1'b0}};
-      cause_reg     <= `PG_CAUSE_NONE;
-      exception_reg <= 1'b0;
-    end else begin
-      exception_reg <= id_exception || id_fault;
-      if (id_exception || id_fault) begin
-        epc_reg   <= id_pc_reg;
-        cause_reg <= id_exception ? `PG_CAUSE_ILLEGAL : `PG_CAUSE_UNREPAIR;
-      end
-    end
-  end
-
-  assign core_exception = exception_reg;
-  assign core_epc = epc_reg;
-  assign core_cause = cause_reg;
-
-  // performance counters
-  wire fallback = route_wait || (id_go && split);
-  wire waiting = id_valid_reg && !hold && !route_first && !fallback && !id_exception && !id_fault &&
-      !id_stop;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cycles_reg    <= 32'd0;
-      bundles_reg   <= 32'd0;
-      interlock_reg <= 32'd0;
-      reroutes_reg  <= 32'd0;
-      fallback_reg  <= 32'd0;
-      unmarked_reg  <= 32'd0;
-    end else begin
-      if (route_reroute) begin
-        reroutes_reg <= reroutes_reg + 1'b1;
-      end
-      if (fallback) begin
-        fallback_reg <= fallback_reg + 1'b1;
-      end
-      if (fallback && !id_mark_reg) begin
-        unmarked_reg <= unmarked_reg + 1'b1;
-      end
-      if (running) begin
-        cycles_reg <= cycles_reg + 1'b1;
-      end
-      if (id_issue) begin
-        bundles_reg <= bundles_reg + 1'b1;
-      end
-      if (waiting) begin
-        interlock_reg <= interlock_reg + 1'b1;
-      end
-    end
-  end
-
-  assign perf_cycles = cycles_reg;
-  assign perf_bundles = bundles_reg;
-  assign perf_interlock = interlock_reg;
-  assign perf_reroutes = reroutes_reg;
-  assign perf_fallback = fallback_reg;
-  assign perf_fallback_unmarked = unmarked_reg;
 
 endmodule

@@ -7,10 +7,13 @@ module pg_fetch #(
     input  wire                            rst_n,
     input  wire                            core_start,
     input  wire [            `PG_PC_W-1:0] core_entry,
-    input  wire [            `PG_PC_W-1:0] core_vbase,
-    input  wire                            core_halt_req,
     output wire                            core_running,
     output wire                            core_halted,
+    input  wire                            dbg_resume,
+    input  wire                            dbg_step,
+    output wire                            run_state,
+    output wire                            run_start,
+    output wire                            run_resume,
     input  wire                            hold,
     output wire                            fetch_enable,
     output wire [            `PG_PC_W-1:0] fetch_address,
@@ -22,8 +25,10 @@ module pg_fetch #(
     output wire                            if2_mark,
     input  wire                            id_move,
     input  wire                            id_issue,
-    input  wire                            id_exception,
+    input  wire                            id_vector,
+    input  wire [            `PG_PC_W-1:0] id_vector_target,
     input  wire                            id_stop,
+    input  wire                            id_fault,
     input  wire [            `PG_PC_W-1:0] id_pc,
     input  wire                            id_branch,
     input  wire [            `PG_PC_W-1:0] id_branch_target,
@@ -33,9 +38,19 @@ module pg_fetch #(
     input  wire [            `PG_PC_W-1:0] id_setup_start,
     input  wire [            `PG_PC_W-1:0] id_setup_end,
     input  wire                            id_halt,
+    input  wire                            id_reti,
     input  wire                            pipeline_empty,
     output wire                            flush,
-    output wire                            stop_request
+    output wire [                     1:0] taken_valid,
+    output wire                            reti_effect,
+    input  wire                            debug_write,
+    input  wire [                     5:0] debug_index,
+    input  wire [                    15:0] debug_wdata,
+    output wire [            `PG_PC_W-1:0] resume_pc,
+    output wire [                     1:0] loop_active,
+    output wire [          2*`PG_PC_W-1:0] loop_start,
+    output wire [          2*`PG_PC_W-1:0] loop_finish,
+    output wire [                    31:0] loop_count
 );
 
   localparam BUNDLE_W = NUM_UNITS * `PG_SLOT_W;
@@ -45,40 +60,49 @@ module pg_fetch #(
   localparam [1:0] STATE_RUN = 2'd1;
   localparam [1:0] STATE_DRAIN = 2'd2;
 
-  reg  [         1:0] state_reg;
-  reg                 halt_pending_reg;
+  reg [1:0] state_reg;
+  reg [PC_W-1:0] resume_pc_reg;
 
   // fetch overrides, entry 0 steers the next fetch
-  reg  [         2:0] redirect_valid_reg;
-  reg  [  3*PC_W-1:0] redirect_target_reg;
+  reg [2:0] redirect_valid_reg;
+  reg [3*PC_W-1:0] redirect_target_reg;
 
-  reg                 if2_valid_reg;
-  reg  [    PC_W-1:0] if2_pc_reg;
-  reg                 if2_from_ram_reg;
-  reg  [BUNDLE_W-1:0] if2_held_reg;
-  reg                 if2_held_mark_reg;
+  reg if2_valid_reg;
+  reg [PC_W-1:0] if2_pc_reg;
+  reg if2_from_ram_reg;
+  reg [BUNDLE_W-1:0] if2_held_reg;
+  reg if2_held_mark_reg;
 
   // loop state seen by the fetch
-  reg  [         1:0] spec_active_reg;
-  reg  [  2*PC_W-1:0] spec_start_reg;
-  reg  [  2*PC_W-1:0] spec_finish_reg;
-  reg  [        31:0] spec_count_reg;
+  reg [1:0] spec_active_reg;
+  reg [2*PC_W-1:0] spec_start_reg;
+  reg [2*PC_W-1:0] spec_finish_reg;
+  reg [31:0] spec_count_reg;
 
   // loop state of executed bundles
-  reg  [         1:0] loop_active_reg;
-  reg  [  2*PC_W-1:0] loop_start_reg;
-  reg  [  2*PC_W-1:0] loop_finish_reg;
-  reg  [        31:0] loop_count_reg;
+  reg [1:0] loop_active_reg;
+  reg [2*PC_W-1:0] loop_start_reg;
+  reg [2*PC_W-1:0] loop_finish_reg;
+  reg [31:0] loop_count_reg;
 
   // taken branches among the last two issued bundles, bit 0 the latest
-  reg  [         1:0] taken_valid_reg;
-  reg  [  2*PC_W-1:0] taken_target_reg;
+  reg [1:0] taken_valid_reg;
+  reg [1:0] taken_reti_reg;
+  reg [2*PC_W-1:0] taken_target_reg;
 
-  wire                running = (state_reg == STATE_RUN);
-  wire                start = (state_reg == STATE_HALTED) && core_start;
+  wire running = (state_reg == STATE_RUN);
+  wire start = (state_reg == STATE_HALTED) && core_start;
+  wire resume = (state_reg == STATE_HALTED) && !core_start && (dbg_resume || dbg_step);
+  wire stop = id_stop || id_fault;
+
+  // register access of a halted core
+  wire write_pc = debug_write && (debug_index == `PG_DBG_CTRL_PC);
 
   assign core_running = (state_reg != STATE_HALTED);
   assign core_halted  = (state_reg == STATE_HALTED);
+  assign run_state    = running;
+  assign run_start    = start;
+  assign run_resume   = resume;
 
   // next fetch address
   wire [PC_W-1:0] sequential_address;
@@ -139,8 +163,8 @@ module pg_fetch #(
       .count_next  (rule_count)
   );
 
-  // a branch two bundles back takes effect and leaves the loops alone
-  wire branch_due = taken_valid_reg[1];
+  // a branch two bundles back takes effect and leaves the loops alone, unless HALT drops it
+  wire branch_due = taken_valid_reg[1] && !id_halt;
   wire [PC_W-1:0] architectural_next = branch_due ? taken_target_reg[2*PC_W-1:PC_W] : rule_address;
   wire [1:0] commit_active = branch_due ? setup_active : rule_active;
   wire [31:0] commit_count = branch_due ? setup_count : rule_count;
@@ -150,8 +174,9 @@ module pg_fetch #(
   wire repair = id_issue && !id_halt && (!if2_valid_reg || (if2_pc_reg != architectural_next));
   wire halt_now = id_issue && id_halt;
 
-  assign flush = id_exception || id_stop || halt_now || repair;
-  assign stop_request = running && halt_pending_reg && !(|taken_valid_reg);
+  assign flush = id_vector || stop || halt_now || repair;
+  assign taken_valid = taken_valid_reg;
+  assign reti_effect = id_issue && branch_due && taken_reti_reg[1];
 
   // run state
   always @(posedge clk) begin
@@ -159,21 +184,28 @@ module pg_fetch #(
       state_reg <= STATE_HALTED;
     end else begin
       case (state_reg)
-        STATE_HALTED: if (core_start) state_reg <= STATE_RUN;
-        STATE_RUN: if (id_stop || halt_now) state_reg <= STATE_DRAIN;
+        STATE_HALTED: if (core_start || resume) state_reg <= STATE_RUN;
+        STATE_RUN: if (stop || halt_now) state_reg <= STATE_DRAIN;
         STATE_DRAIN: if (pipeline_empty && !hold) state_reg <= STATE_HALTED;
         default: state_reg <= STATE_HALTED;
       endcase
     end
   end
 
+  // where a halted core continues
   always @(posedge clk) begin
-    if (!rst_n || !running) begin
-      halt_pending_reg <= 1'b0;
-    end else if (core_halt_req) begin
-      halt_pending_reg <= 1'b1;
+    if (!rst_n) begin
+      resume_pc_reg <= {PC_W{1'b0}};
+    end else if (stop) begin
+      resume_pc_reg <= id_pc;
+    end else if (halt_now) begin
+      resume_pc_reg <= rule_address;
+    end else if (write_pc) begin
+      resume_pc_reg <= debug_wdata[PC_W-1:0];
     end
   end
+
+  assign resume_pc = resume_pc_reg;
 
   // fetch overrides
   always @(posedge clk) begin
@@ -181,9 +213,11 @@ module pg_fetch #(
       redirect_valid_reg <= 3'b000;
     end else if (start) begin
       redirect_valid_reg <= 3'b001;
-    end else if (id_exception) begin
+    end else if (resume) begin
+      redirect_valid_reg <= {taken_valid_reg[0], taken_valid_reg[1], 1'b1};
+    end else if (id_vector) begin
       redirect_valid_reg <= 3'b001;
-    end else if (id_stop || halt_now) begin
+    end else if (stop || halt_now) begin
       redirect_valid_reg <= 3'b000;
     end else if (repair) begin
       redirect_valid_reg <= {id_branch, taken_valid_reg[0], 1'b1};
@@ -198,8 +232,13 @@ module pg_fetch #(
   always @(posedge clk) begin
     if (start) begin
       redirect_target_reg[PC_W-1:0] <= core_entry;
-    end else if (id_exception) begin
-      redirect_target_reg[PC_W-1:0] <= core_vbase;
+    end else if (resume) begin
+      // the branches still owed follow the kept bundle, the older one first
+      redirect_target_reg <= {
+        taken_target_reg[PC_W-1:0], taken_target_reg[2*PC_W-1:PC_W], resume_pc_reg
+      };
+    end else if (id_vector) begin
+      redirect_target_reg[PC_W-1:0] <= id_vector_target;
     end else if (repair) begin
       redirect_target_reg <= {id_branch_target, taken_target_reg[PC_W-1:0], architectural_next};
     end else if (fetch_now) begin
@@ -252,7 +291,7 @@ module pg_fetch #(
       spec_start_reg  <= {2 * PC_W{1'b0}};
       spec_finish_reg <= {2 * PC_W{1'b0}};
       spec_count_reg  <= 32'd0;
-    end else if (start || id_exception || id_stop) begin
+    end else if (start || resume || id_vector || stop) begin
       spec_active_reg <= loop_active_reg;
       spec_start_reg  <= loop_start_reg;
       spec_finish_reg <= loop_finish_reg;
@@ -288,14 +327,39 @@ module pg_fetch #(
       loop_start_reg  <= setup_start;
       loop_finish_reg <= setup_finish;
       loop_count_reg  <= commit_count;
+    end else if (debug_write) begin
+      case (debug_index)
+        `PG_DBG_CTRL_LOOP_ON: loop_active_reg <= debug_wdata[1:0];
+        `PG_DBG_CTRL_L0_START: loop_start_reg[PC_W-1:0] <= debug_wdata[PC_W-1:0];
+        `PG_DBG_CTRL_L0_END: loop_finish_reg[PC_W-1:0] <= debug_wdata[PC_W-1:0];
+        `PG_DBG_CTRL_L0_COUNT: loop_count_reg[15:0] <= debug_wdata[15:0];
+        `PG_DBG_CTRL_L1_START: loop_start_reg[2*PC_W-1:PC_W] <= debug_wdata[PC_W-1:0];
+        `PG_DBG_CTRL_L1_END: loop_finish_reg[2*PC_W-1:PC_W] <= debug_wdata[PC_W-1:0];
+        `PG_DBG_CTRL_L1_COUNT: loop_count_reg[31:16] <= debug_wdata[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign loop_active = loop_active_reg;
+  assign loop_start  = loop_start_reg;
+  assign loop_finish = loop_finish_reg;
+  assign loop_count  = loop_count_reg;
+
+  // a halt request keeps the branches owed for a resume
+  always @(posedge clk) begin
+    if (!rst_n || start || id_vector || id_fault || halt_now || write_pc) begin
+      taken_valid_reg <= 2'b00;
+    end else if (id_issue) begin
+      taken_valid_reg <= {taken_valid_reg[0], id_branch};
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || start || id_exception || id_stop || halt_now) begin
-      taken_valid_reg <= 2'b00;
+    if (!rst_n) begin
+      taken_reti_reg <= 2'b00;
     end else if (id_issue) begin
-      taken_valid_reg <= {taken_valid_reg[0], id_branch};
+      taken_reti_reg <= {taken_reti_reg[0], id_reti};
     end
   end
 

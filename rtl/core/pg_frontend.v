@@ -18,6 +18,21 @@ module pg_frontend #(
     output wire core_exception,
     output wire [`PG_PC_W-1:0] core_epc,
     output wire [3:0] core_cause,
+    input wire irq_valid,
+    input wire [`PG_IRQ_SRC_W-1:0] irq_source,
+    output wire irq_take,
+    output wire [`PG_IRQ_SRC_W-1:0] irq_take_source,
+    input wire dbg_resume,
+    input wire dbg_step,
+    input wire [`PG_NUM_BREAKPOINTS-1:0] dbg_bp_enable,
+    input wire [`PG_NUM_BREAKPOINTS*`PG_PC_W-1:0] dbg_bp_addr,
+    output wire [1:0] dbg_halt_reason,
+    output wire [1:0] dbg_bp_hit,
+    output wire [`PG_PC_W-1:0] dbg_pc,
+    input wire debug_write,
+    input wire [5:0] debug_index,
+    input wire [15:0] debug_wdata,
+    output reg [31:0] debug_rdata,
     output wire [31:0] perf_cycles,
     output wire [31:0] perf_bundles,
     output wire [31:0] perf_interlock,
@@ -100,11 +115,23 @@ module pg_frontend #(
   wire                                pre_loop_level;
   wire [                        15:0] pre_loop_count;
 
+  wire                                frontend_enable;
+  wire                                boundary_block;
   wire                                id_move;
   wire                                id_issue;
+  wire                                id_valid;
+  wire                                id_illegal;
+  wire                                id_unrepairable;
+  wire                                id_mark;
+  wire                                id_split;
+  wire                                route_first;
+  wire                                route_wait;
+  wire                                route_reroute;
   wire                                id_exception;
   wire                                id_fault;
   wire                                id_stop;
+  wire                                id_interrupt;
+  wire [                `PG_PC_W-1:0] vector_target;
   wire [                `PG_PC_W-1:0] id_pc;
   wire                                id_branch;
   wire [                `PG_PC_W-1:0] id_branch_target;
@@ -114,9 +141,20 @@ module pg_frontend #(
   wire [                `PG_PC_W-1:0] id_setup_start;
   wire [                `PG_PC_W-1:0] id_setup_end;
   wire                                id_halt;
+  wire                                id_reti;
   wire                                pipeline_empty;
   wire                                flush;
-  wire                                stop_request;
+
+  wire                                run_state;
+  wire                                run_start;
+  wire                                run_resume;
+  wire [                         1:0] taken_valid;
+  wire                                reti_effect;
+  wire                                interrupt_mask;
+  wire [                         1:0] loop_active;
+  wire [              2*`PG_PC_W-1:0] loop_start;
+  wire [              2*`PG_PC_W-1:0] loop_finish;
+  wire [                        31:0] loop_count;
 
   // marks are set by the rebinding engine, which has no port here yet
   pg_ptcm #(
@@ -153,10 +191,13 @@ module pg_frontend #(
       .rst_n           (rst_n),
       .core_start      (core_start),
       .core_entry      (core_entry),
-      .core_vbase      (core_vbase),
-      .core_halt_req   (core_halt_req),
       .core_running    (core_running),
       .core_halted     (core_halted),
+      .dbg_resume      (dbg_resume),
+      .dbg_step        (dbg_step),
+      .run_state       (run_state),
+      .run_start       (run_start),
+      .run_resume      (run_resume),
       .hold            (hold),
       .fetch_enable    (fetch_enable),
       .fetch_address   (fetch_address),
@@ -168,8 +209,10 @@ module pg_frontend #(
       .if2_mark        (if2_mark),
       .id_move         (id_move),
       .id_issue        (id_issue),
-      .id_exception    (id_exception),
-      .id_stop         (id_stop || id_fault),
+      .id_vector       (id_exception || id_interrupt),
+      .id_vector_target(vector_target),
+      .id_stop         (id_stop),
+      .id_fault        (id_fault),
       .id_pc           (id_pc),
       .id_branch       (id_branch),
       .id_branch_target(id_branch_target),
@@ -179,9 +222,19 @@ module pg_frontend #(
       .id_setup_start  (id_setup_start),
       .id_setup_end    (id_setup_end),
       .id_halt         (id_halt),
+      .id_reti         (id_reti),
       .pipeline_empty  (pipeline_empty),
       .flush           (flush),
-      .stop_request    (stop_request)
+      .taken_valid     (taken_valid),
+      .reti_effect     (reti_effect),
+      .debug_write     (debug_write),
+      .debug_index     (debug_index),
+      .debug_wdata     (debug_wdata),
+      .resume_pc       (dbg_pc),
+      .loop_active     (loop_active),
+      .loop_start      (loop_start),
+      .loop_finish     (loop_finish),
+      .loop_count      (loop_count)
   );
 
   pg_predecode #(
@@ -243,76 +296,132 @@ module pg_frontend #(
       .CORE_ID  (CORE_ID),
       .NUM_UNITS(NUM_UNITS)
   ) u_decode (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .hold                (hold),
+      .external_busy       (external_busy),
+      .core_task_id        (core_task_id),
+      .if2_valid           (if2_valid),
+      .if2_pc              (if2_pc),
+      .if2_bundle          (if2_bundle),
+      .pre_execute         (pre_execute),
+      .pre_mfsr            (pre_mfsr),
+      .pre_predicated      (pre_predicated),
+      .pre_dest_valid      (pre_dest_valid),
+      .pre_dest_index      (pre_dest_index),
+      .pre_dest_load       (pre_dest_load),
+      .pre_dest_multiply   (pre_dest_multiply),
+      .pre_read_a_valid    (pre_read_a_valid),
+      .pre_read_a_index    (pre_read_a_index),
+      .pre_read_b_valid    (pre_read_b_valid),
+      .pre_read_b_index    (pre_read_b_index),
+      .pre_pred_write_valid(pre_pred_write_valid),
+      .pre_pred_write_index(pre_pred_write_index),
+      .pre_immediate       (pre_immediate),
+      .pre_illegal         (pre_illegal),
+      .pre_ctrl_valid      (pre_ctrl_valid),
+      .pre_ctrl_op         (pre_ctrl_op),
+      .pre_branch_target   (pre_branch_target),
+      .pre_return_address  (pre_return_address),
+      .pre_loop_end        (pre_loop_end),
+      .pre_loop_level      (pre_loop_level),
+      .pre_loop_count      (pre_loop_count),
+      .pre_capable         (pre_capable),
+      .pre_unrepairable    (pre_unrepairable),
+      .if2_mark            (if2_mark),
+      .fmap_path           (fmap_path),
+      .router_delay_only   (router_delay_only),
+      .flush               (flush),
+      .boundary_block      (boundary_block),
+      .frontend_enable     (frontend_enable),
+      .id_move             (id_move),
+      .id_issue            (id_issue),
+      .id_valid            (id_valid),
+      .id_illegal          (id_illegal),
+      .id_unrepairable     (id_unrepairable),
+      .id_mark             (id_mark),
+      .id_split            (id_split),
+      .route_first         (route_first),
+      .route_wait          (route_wait),
+      .route_reroute       (route_reroute),
+      .id_pc               (id_pc),
+      .id_branch           (id_branch),
+      .id_branch_target    (id_branch_target),
+      .id_setup            (id_setup),
+      .id_setup_level      (id_setup_level),
+      .id_setup_count      (id_setup_count),
+      .id_setup_start      (id_setup_start),
+      .id_setup_end        (id_setup_end),
+      .id_halt             (id_halt),
+      .id_reti             (id_reti),
+      .pipeline_empty      (pipeline_empty),
+      .sr_epc              (core_epc),
+      .sr_cause            (core_cause),
+      .sr_cycles           (perf_cycles),
+      .pred_state          (pred_state),
+      .ctrl_read_addr      (ctrl_read_addr),
+      .ctrl_read_data      (ctrl_read_data),
+      .issue_valid         (issue_valid),
+      .issue_slot          (issue_slot),
+      .issue_imm           (issue_imm),
+      .issue_read_a        (issue_read_a),
+      .issue_read_b        (issue_read_b),
+      .issue_use_a         (issue_use_a),
+      .issue_use_b         (issue_use_b),
+      .issue_forward_a     (issue_forward_a),
+      .issue_forward_b     (issue_forward_b),
+      .issue_capture       (issue_capture),
+      .issue_captured      (issue_captured),
+      .issue_capture_slot  (issue_capture_slot),
+      .issue_bundle_valid  (issue_bundle_valid),
+      .issue_pc            (issue_pc)
+  );
+
+  pg_boundary u_boundary (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .core_running          (core_running),
+      .run_state             (run_state),
+      .run_start             (run_start),
+      .run_resume            (run_resume),
+      .core_halt_req         (core_halt_req),
+      .core_vbase            (core_vbase),
+      .irq_valid             (irq_valid),
+      .irq_source            (irq_source),
+      .irq_take              (irq_take),
+      .irq_take_source       (irq_take_source),
+      .dbg_step              (dbg_step),
+      .dbg_bp_enable         (dbg_bp_enable),
+      .dbg_bp_addr           (dbg_bp_addr),
+      .dbg_halt_reason       (dbg_halt_reason),
+      .dbg_bp_hit            (dbg_bp_hit),
       .hold                  (hold),
-      .external_busy         (external_busy),
-      .running               (core_running),
-      .core_task_id          (core_task_id),
-      .if2_valid             (if2_valid),
-      .if2_pc                (if2_pc),
-      .if2_bundle            (if2_bundle),
-      .pre_execute           (pre_execute),
-      .pre_mfsr              (pre_mfsr),
-      .pre_predicated        (pre_predicated),
-      .pre_dest_valid        (pre_dest_valid),
-      .pre_dest_index        (pre_dest_index),
-      .pre_dest_load         (pre_dest_load),
-      .pre_dest_multiply     (pre_dest_multiply),
-      .pre_read_a_valid      (pre_read_a_valid),
-      .pre_read_a_index      (pre_read_a_index),
-      .pre_read_b_valid      (pre_read_b_valid),
-      .pre_read_b_index      (pre_read_b_index),
-      .pre_pred_write_valid  (pre_pred_write_valid),
-      .pre_pred_write_index  (pre_pred_write_index),
-      .pre_immediate         (pre_immediate),
-      .pre_illegal           (pre_illegal),
-      .pre_ctrl_valid        (pre_ctrl_valid),
-      .pre_ctrl_op           (pre_ctrl_op),
-      .pre_branch_target     (pre_branch_target),
-      .pre_return_address    (pre_return_address),
-      .pre_loop_end          (pre_loop_end),
-      .pre_loop_level        (pre_loop_level),
-      .pre_loop_count        (pre_loop_count),
-      .pre_capable           (pre_capable),
-      .pre_unrepairable      (pre_unrepairable),
-      .if2_mark              (if2_mark),
-      .fmap_path             (fmap_path),
-      .router_delay_only     (router_delay_only),
-      .flush                 (flush),
-      .stop_request          (stop_request),
+      .frontend_enable       (frontend_enable),
       .id_move               (id_move),
+      .if2_pc                (if2_pc),
+      .id_valid              (id_valid),
+      .id_pc                 (id_pc),
+      .id_illegal            (id_illegal),
+      .id_unrepairable       (id_unrepairable),
+      .id_mark               (id_mark),
       .id_issue              (id_issue),
+      .id_halt               (id_halt),
+      .split                 (id_split),
+      .route_first           (route_first),
+      .route_wait            (route_wait),
+      .route_reroute         (route_reroute),
+      .taken_valid           (taken_valid),
+      .reti_effect           (reti_effect),
+      .boundary_block        (boundary_block),
       .id_exception          (id_exception),
       .id_fault              (id_fault),
       .id_stop               (id_stop),
-      .id_pc                 (id_pc),
-      .id_branch             (id_branch),
-      .id_branch_target      (id_branch_target),
-      .id_setup              (id_setup),
-      .id_setup_level        (id_setup_level),
-      .id_setup_count        (id_setup_count),
-      .id_setup_start        (id_setup_start),
-      .id_setup_end          (id_setup_end),
-      .id_halt               (id_halt),
-      .pipeline_empty        (pipeline_empty),
-      .pred_state            (pred_state),
-      .ctrl_read_addr        (ctrl_read_addr),
-      .ctrl_read_data        (ctrl_read_data),
-      .issue_valid           (issue_valid),
-      .issue_slot            (issue_slot),
-      .issue_imm             (issue_imm),
-      .issue_read_a          (issue_read_a),
-      .issue_read_b          (issue_read_b),
-      .issue_use_a           (issue_use_a),
-      .issue_use_b           (issue_use_b),
-      .issue_forward_a       (issue_forward_a),
-      .issue_forward_b       (issue_forward_b),
-      .issue_capture         (issue_capture),
-      .issue_captured        (issue_captured),
-      .issue_capture_slot    (issue_capture_slot),
-      .issue_bundle_valid    (issue_bundle_valid),
-      .issue_pc              (issue_pc),
+      .id_interrupt          (id_interrupt),
+      .vector_target         (vector_target),
+      .debug_write           (debug_write),
+      .debug_index           (debug_index),
+      .debug_wdata           (debug_wdata[`PG_PC_W-1:0]),
+      .interrupt_mask        (interrupt_mask),
       .core_exception        (core_exception),
       .core_epc              (core_epc),
       .core_cause            (core_cause),
@@ -323,5 +432,27 @@ module pg_frontend #(
       .perf_fallback         (perf_fallback),
       .perf_fallback_unmarked(perf_fallback_unmarked)
   );
+
+  // control space of the register access
+  always @* begin
+    case (debug_index)
+      `PG_DBG_CTRL_PC: debug_rdata = {{(32 - `PG_PC_W) {1'b0}}, dbg_pc};
+      `PG_DBG_CTRL_LOOP_ON: debug_rdata = {30'd0, loop_active};
+      `PG_DBG_CTRL_L0_START: debug_rdata = {{(32 - `PG_PC_W) {1'b0}}, loop_start[`PG_PC_W-1:0]};
+      `PG_DBG_CTRL_L0_END: debug_rdata = {{(32 - `PG_PC_W) {1'b0}}, loop_finish[`PG_PC_W-1:0]};
+      `PG_DBG_CTRL_L0_COUNT: debug_rdata = {16'd0, loop_count[15:0]};
+      `PG_DBG_CTRL_L1_START:
+      debug_rdata = {{(32 - `PG_PC_W) {1'b0}}, loop_start[2*`PG_PC_W-1:`PG_PC_W]};
+      `PG_DBG_CTRL_L1_END:
+      debug_rdata = {{(32 - `PG_PC_W) {1'b0}}, loop_finish[2*`PG_PC_W-1:`PG_PC_W]};
+      `PG_DBG_CTRL_L1_COUNT: debug_rdata = {16'd0, loop_count[31:16]};
+      `PG_DBG_CTRL_EPC: debug_rdata = {{(32 - `PG_PC_W) {1'b0}}, core_epc};
+      `PG_DBG_CTRL_CAUSE: debug_rdata = {28'd0, core_cause};
+      `PG_DBG_CTRL_IMASK: debug_rdata = {31'd0, interrupt_mask};
+      `PG_DBG_CTRL_BRANCHES:
+      debug_rdata = {30'd0, taken_valid[0], taken_valid[1] && !taken_valid[0]};
+      default: debug_rdata = 32'd0;
+    endcase
+  end
 
 endmodule

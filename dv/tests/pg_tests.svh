@@ -28,6 +28,7 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_core_debug.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -103,6 +104,7 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(core_debug)
 
   task automatic run_test(string name);
     #1;

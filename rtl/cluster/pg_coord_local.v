@@ -366,7 +366,8 @@ module pg_coord_local #(
         halt_reg <= 1'b0;
       end
 
-      if (start_reg) begin
+      // a halted flag left from the previous run must not end the next one before it starts
+      if (start_reg || (state_reg != L_RUNNING)) begin
         seen_running_reg <= 1'b0;
       end else if (core_running) begin
         seen_running_reg <= 1'b1;

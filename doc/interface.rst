@@ -227,7 +227,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - IRQ_ROUTE_s
      - RW
      - 0
-     - interrupt source *s* (0 to 31): [2:0] TASK, [3] ENABLE, [7:4] PRIORITY
+     - interrupt source *s* (0 to 31): [2:0] TASK, [3] ENABLE, [7:4] PRIORITY, [31:8] read as zero
    * - 0x680
      - IRQ_PENDING
      - W1C
@@ -714,7 +714,7 @@ A command ends with ERROR when its core index is at or above NUM_CORES, when OP 
 
 RESUME and STEP need the core halted in state halted (code 9) with no boot running. RESUME continues where the core stopped. The bundle that the core would have issued next is kept as PC when it halts, together with the loop state and the delay slots still owed to a taken branch, so a core halted in a delay slot resumes in it. After a HALT operation the core resumes at the bundle after it in execution order, with no branch pending. STEP issues exactly one bundle from PC, with all its issue cycles when it is split, and halts again before the next one with halt reason 2. A stepped branch therefore leaves its delay slots to the following steps. A stepped illegal bundle takes the exception and the core halts before the vector bundle. No interrupt is taken at the boundary that a STEP or RESUME starts from, or at the end of a step.
 
-Each core has four breakpoints. A core halts with halt reason 3 before the first issue cycle of a bundle whose address matches an enabled breakpoint, also in a delay slot or at an interrupt vector, except for the first bundle that issues after a RESUME or a STEP, so a resumed core moves past the breakpoint that stopped it. A breakpoint and an interrupt at one boundary: the breakpoint wins and the interrupt stays pending. The breakpoint registers are in the ``clk`` domain, keep their values while their core runs and are cleared by ``rst_n``.
+Each core has four breakpoints. A core halts with halt reason 3 before the first issue cycle of a bundle whose address matches an enabled breakpoint, also in a delay slot or at an interrupt vector, except for the first bundle that issues after a RESUME or a STEP, so a resumed core moves past the breakpoint that stopped it. A breakpoint and an interrupt at one boundary: the breakpoint wins and the interrupt stays pending. A step that ends before a bundle with an enabled breakpoint reports halt reason 2. The breakpoint registers are in the ``clk`` domain, keep their values while their core runs and are cleared by ``rst_n``.
 
 REG_READ and REG_WRITE need the core halted with no boot running, and an index inside the space:
 
@@ -740,7 +740,7 @@ REG_READ and REG_WRITE need the core halted with no boot running, and an index i
      - control: 0 PC, 1 loop levels active ([0] level 0, [1] level 1), 2 loop 0 start, 3 loop 0 end, 4 loop 0 count, 5 loop 1 start, 6 loop 1 end, 7 loop 1 count, 8 EPC, 9 CAUSE, 10 interrupt mask in bit 0, 11 taken branches owed (read only: [1:0] count of delay slots still to issue)
      - 0 to 11
 
-Addresses and loop starts and ends are bundle addresses in bits [9:0], loop counts are 16 bits. A write of PC drops the delay slots owed, so the core resumes exactly at the written PC. A write to index 11 is ignored and completes OK.
+Addresses and loop starts and ends are bundle addresses in bits [9:0]. A loop count is 16 bits and holds the passes still to run, the current one included, as LOOP loads it and each loop-back decrements it. A write of PC drops the delay slots owed, so the core resumes exactly at the written PC. A write to index 11 is ignored and completes OK.
 
 MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17) with the host's rights under the firewall, as one-beat accesses with the strobes of the addressed word. A HALT, RESUME or STEP of a core that is already in the requested state completes OK without effect, except that RESUME and STEP follow the rules above.
 

@@ -346,7 +346,7 @@ An illegal bundle has no effect. The exception is precise: every older bundle co
 Interrupts
 ----------
 
-The interrupt controller (:doc:`interface`) delivers at most one pending interrupt to a core at a time. The core takes it at the next bundle boundary that is eligible: not directly after a branch or after its first delay slot, not between the issue cycles of a split bundle, and not while the interrupt mask is set or the core is halted. Taking interrupt source *s* works like a branch with no delay slots: EPC receives the address of the next bundle that would have executed (after the loop rules above), CAUSE receives 2 for a bus-error source and 4 for any other source, the interrupt mask is set, and execution continues at ``VBASE + 4*(s+1)`` modulo PTCM_DEPTH. Loop state is kept, so a handler must not set up a loop level that the interrupted code has active. The mask is cleared when the RETI that ends the handler takes effect, after its two delay slots.
+The interrupt controller (:doc:`interface`) delivers at most one pending interrupt to a core at a time. The core takes it at the next bundle boundary that is eligible: not directly after a branch or after its first delay slot, not between the issue cycles of a split bundle, and not while the interrupt mask is set or the core is halted. Taking interrupt source *s* works like a branch with no delay slots: EPC receives the address of the next bundle that would have executed (after the loop rules above), CAUSE receives 2 for a bus-error source and 4 for any other source, the interrupt mask is set, and execution continues at ``VBASE + 4*(s+1)`` modulo PTCM_DEPTH. Loop state is kept, so a handler must not set up a loop level that the interrupted code has active. At a boundary before an illegal bundle the interrupt is taken first, with EPC at the illegal bundle, because the exception belongs to an issue that does not happen. The mask is cleared when the RETI that ends the handler takes effect, after its two delay slots.
 
 A bundle whose operation class has no healthy unit in the core is not issued. The core halts before it with CAUSE 3 and EPC set to its address (:doc:`repair`).
 

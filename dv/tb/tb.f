@@ -14,5 +14,6 @@ dv/tb/pg_jtag_probe.sv
 dv/tb/pg_retire_monitor.sv
 dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
+dv/checkers/pg_boundary_checker.sv
 dv/tb/tb_top.sv
 dv/checkers/pg_router_checker.sv

@@ -137,25 +137,38 @@
     force dut.g_core[0].u_core.dbg_bp_enable = 4'd0;
   endtask
 
+  // an offer withdrawn without a take may still be taken in the next two cycles, because the
+  // core registers the offer at its input
   task automatic debug_interrupt(pg_rng rng);
     int waited;
-    force dut.g_core[0].u_core.irq_source = 5'(rng.below(DEBUG_SOURCES));
+    bit [4:0] source;
+    bit taken;
+    source = 5'(rng.below(DEBUG_SOURCES));
+    force dut.g_core[0].u_core.irq_source = source;
     force dut.g_core[0].u_core.irq_valid = 1'b1;
     waited = 0;
-    while (dut.g_core[0].u_core.irq_take !== 1'b1 && waited < 300 &&
-           dut.g_core[0].u_core.core_halted !== 1'b1) begin
+    taken = 0;
+    while (waited < 300 && !taken && dut.g_core[0].u_core.core_halted !== 1'b1) begin
       @(posedge clk);
       #1;
       waited++;
+      taken = dut.g_core[0].u_core.irq_take === 1'b1;
     end
-    if (dut.g_core[0].u_core.irq_take === 1'b1) begin
+    force dut.g_core[0].u_core.irq_valid = 1'b0;
+    repeat (2) begin
+      if (!taken) begin
+        @(posedge clk);
+        #1;
+        taken = dut.g_core[0].u_core.irq_take === 1'b1;
+      end
+    end
+    if (taken) begin
       debug_takes++;
-      check(dut.g_core[0].u_core.irq_take_source == dut.g_core[0].u_core.irq_source,
-            "irq_take_source differs from the offered source");
+      check(dut.g_core[0].u_core.irq_take_source == source,
+            $sformatf("irq_take_source %0d, offered %0d", dut.g_core[0].u_core.irq_take_source, source));
       check(dut.g_core[0].u_core.core_cause == `PG_CAUSE_IRQ, $sformatf("CAUSE %0d after an interrupt",
                                                                         dut.g_core[0].u_core.core_cause));
     end
-    force dut.g_core[0].u_core.irq_valid = 1'b0;
   endtask
 
   task automatic test_core_debug();

@@ -147,3 +147,19 @@ Exceptions, interrupts and halts
 --------------------------------
 
 The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request, a breakpoint or the end of a debug step takes effect at a bundle boundary in ID in the same way: the bundle waiting in ID does not issue, the older bundles complete, and the bundles behind it are discarded. A halt request (CTRL.HALT or the debug module's HALT) and a breakpoint may stop the core inside delay slots, so the taken branches still owed are kept with the bundle address and the loop state for a resume. An interrupt waits for a boundary that is not in a delay slot, that is, until neither of the last two issued bundles was a taken branch. A split bundle is never interrupted, halted or stepped between its issue cycles.
+
+A boundary in ID is the cycle in which a bundle waits there before its first issue cycle, also while it waits for an interlock. At one boundary at most one of these happens, in this order of priority: the end of a debug step, a breakpoint, a halt request, an interrupt, the exception of an illegal bundle and the halt for an unrepairable fault. A halt of any kind lets the older bundles drain and then reports the core halted. The decision in ID uses only registered state, and the breakpoint addresses are compared with the bundle's address in IF2 and registered with it into ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event, in cycle *t*
+     - effect
+   * - ``irq_valid`` offered
+     - registered at the core input, so the earliest take is at the boundary in ID in cycle *t+1*. EPC, CAUSE and the mask are written at the end of that cycle, ``irq_take`` is high in *t+2* and the first vector bundle is in ID in *t+4*
+   * - ``core_halt_req`` asserted
+     - registered, so the earliest stop is at the boundary in ID in cycle *t+1*
+   * - ``dbg_resume`` or ``dbg_step`` on a halted core
+     - the kept bundle is fetched in *t+1* and waits in ID in *t+3*. The branches still owed are refetched behind it in their order
+
+The kept state of a halted core is the address of the bundle that did not issue (or the bundle after a HALT operation by the loop rules, with any owed branch dropped), the loop registers as the last issued bundle left them, and the taken branches among the last two issued bundles with their targets. A write of PC through the debug port clears the branches. A RETI is marked among the taken branches, and the mask is cleared when the bundle in its second delay slot issues. After a resume or a step, the first bundle is never stopped by a breakpoint and no interrupt is taken before it. The exception of an illegal bundle counts as that first bundle.

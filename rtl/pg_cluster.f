@@ -14,6 +14,8 @@ rtl/cluster/pg_tap.v
 rtl/cluster/pg_xfer.v
 rtl/cluster/pg_repair_port.v
 rtl/cluster/pg_repair_regs.v
+rtl/cluster/pg_core_regs.v
+rtl/cluster/pg_irq.v
 rtl/cluster/pg_engine_kat.v
 rtl/cluster/pg_engine_prep.v
 rtl/cluster/pg_engine_search.v

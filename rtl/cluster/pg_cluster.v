@@ -216,6 +216,14 @@ module pg_cluster #(
   wire [                NUM_CORES*SRC_W-1:0] irq_offer_source;
   wire [                      NUM_CORES-1:0] irq_take;
   wire [                NUM_CORES*SRC_W-1:0] irq_take_source;
+  wire [                               11:0] irq_access_beat;
+  wire                                       irq_write_enable;
+  wire [                             DW-1:0] irq_write_data;
+  wire [                             SW-1:0] irq_write_strobe;
+  wire [                             DW-1:0] irq_read_data;
+  wire [                                6:0] irq_status_bits;
+  wire [                                6:0] irq_enable_bits;
+  wire                                       fw_event;
 
   // debug requests to the cores
   wire [                      NUM_CORES-1:0] dbg_halt_req;
@@ -257,6 +265,7 @@ module pg_cluster #(
   wire [                   NUM_CORES*AW-1:0] xfer_error_address;
   wire [                      NUM_CORES-1:0] xfer_event_done;
   wire [                      NUM_CORES-1:0] xfer_event_error;
+  wire [                      NUM_CORES-1:0] xfer_chain_mode;
   wire [                      NUM_CORES-1:0] xfer_direct_valid;
   wire [                      NUM_CORES-1:0] xfer_direct_ready;
   wire [                   NUM_CORES*AW-1:0] xfer_direct_source;
@@ -479,6 +488,7 @@ module pg_cluster #(
           .error_address     (xfer_error_address[gk*AW+:AW]),
           .event_done        (xfer_event_done[gk]),
           .event_error       (xfer_event_error[gk]),
+          .chain_mode        (xfer_chain_mode[gk]),
           .m_req_valid       (client_req_valid[gk*CLIENTS+CLIENT_XFER]),
           .m_req_ready       (client_req_ready[gk*CLIENTS+CLIENT_XFER]),
           .m_req_addr        (client_req_addr[(gk*CLIENTS+CLIENT_XFER)*AW+:AW]),
@@ -785,16 +795,12 @@ module pg_cluster #(
       .tasks_ended           (tasks_ended),
       .boot_cycles           (boot_cycles),
       .core_state            (core_state),
-      .event_boot_done       (event_boot_done),
-      .event_boot_error      (event_boot_error),
-      .event_tasks_ended     (event_tasks_ended),
       .core_start_request    (core_start_request),
       .core_halt_request     (core_halt_request),
       .core_entry            (core_entry_value),
       .core_vbase            (core_vbase),
       .core_running          (core_running),
       .core_halted           (core_halted),
-      .core_exception        (core_exception),
       .core_epc              (core_epc),
       .core_cause            (core_cause),
       .perf_cycles           (perf_cycles),
@@ -815,7 +821,6 @@ module pg_cluster #(
       .xfer_error            (xfer_error),
       .xfer_code             (xfer_code),
       .xfer_error_address    (xfer_error_address),
-      .xfer_event_error      (xfer_event_error),
       .fmap_op               (fmap_op),
       .fmap_mux              (fmap_mux),
       .fmap_path             (fmap_path),
@@ -846,7 +851,14 @@ module pg_cluster #(
       .fw_refused            (fw_refused),
       .fw_address            (fw_address),
       .fw_initiator          (fw_initiator),
-      .irq_host              (irq_host)
+      .fw_event              (fw_event),
+      .irq_access_beat       (irq_access_beat),
+      .irq_write_enable      (irq_write_enable),
+      .irq_write_data        (irq_write_data),
+      .irq_write_strobe      (irq_write_strobe),
+      .irq_read_data         (irq_read_data),
+      .irq_status_bits       (irq_status_bits),
+      .irq_enable_bits       (irq_enable_bits)
   );
 
   pg_coord #(
@@ -973,9 +985,39 @@ module pg_cluster #(
       .dbg_update_data (debug_update_data)
   );
 
-  // interrupt controller, not built yet
-  assign irq_offer_valid  = {NUM_CORES{1'b0}};
-  assign irq_offer_source = {NUM_CORES * SRC_W{1'b0}};
+  // interrupt controller
+  pg_irq #(
+      .NUM_CORES(NUM_CORES),
+      .IRQ_LINES(IRQ_LINES)
+  ) u_irq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .access_beat      (irq_access_beat),
+      .write_enable     (irq_write_enable),
+      .write_data       (irq_write_data),
+      .write_strobe     (irq_write_strobe),
+      .read_data        (irq_read_data),
+      .status_bits      (irq_status_bits),
+      .enable_bits      (irq_enable_bits),
+      .irq_lines        (irq_sync),
+      .event_boot_done  (event_boot_done),
+      .event_boot_error (event_boot_error),
+      .event_tasks_ended(event_tasks_ended),
+      .core_exception   (core_exception),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .bus_error        (bus_error),
+      .xfer_event_done  (xfer_event_done),
+      .xfer_event_error (xfer_event_error),
+      .xfer_chain       (xfer_chain_mode),
+      .fw_event         (fw_event),
+      .remap_core       (remap_core),
+      .core_running     (core_running),
+      .irq_offer_valid  (irq_offer_valid),
+      .irq_offer_source (irq_offer_source),
+      .irq_take         (irq_take),
+      .irq_take_source  (irq_take_source),
+      .irq_host         (irq_host)
+  );
 
   // debug module, not built yet
   assign dbg_halt_req  = {NUM_CORES{1'b0}};
@@ -991,7 +1033,6 @@ module pg_cluster #(
 
   // signals with no consumer in this build
   assign unused_signals = ^{
-    irq_sync,
     debug_select,
     debug_capture,
     debug_shift,
@@ -1004,8 +1045,6 @@ module pg_cluster #(
     init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
     selftest_busy,
-    irq_take,
-    irq_take_source,
     dbg_halt_req,
     dbg_halt_reason,
     dbg_bp_hit,

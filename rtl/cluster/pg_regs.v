@@ -58,9 +58,6 @@ module pg_regs #(
     input  wire [            NUM_CORES-1:0] tasks_ended,
     input  wire [                     31:0] boot_cycles,
     input  wire [NUM_CORES*`PG_STATE_W-1:0] core_state,
-    input  wire                             event_boot_done,
-    input  wire                             event_boot_error,
-    input  wire                             event_tasks_ended,
 
     output wire [         NUM_CORES-1:0] core_start_request,
     output wire [         NUM_CORES-1:0] core_halt_request,
@@ -68,7 +65,6 @@ module pg_regs #(
     output wire [NUM_CORES*`PG_PC_W-1:0] core_vbase,
     input  wire [         NUM_CORES-1:0] core_running,
     input  wire [         NUM_CORES-1:0] core_halted,
-    input  wire [         NUM_CORES-1:0] core_exception,
     input  wire [NUM_CORES*`PG_PC_W-1:0] core_epc,
     input  wire [       NUM_CORES*4-1:0] core_cause,
     input  wire [      NUM_CORES*32-1:0] perf_cycles,
@@ -90,7 +86,6 @@ module pg_regs #(
     input  wire [           NUM_CORES-1:0] xfer_error,
     input  wire [         NUM_CORES*2-1:0] xfer_code,
     input  wire [NUM_CORES*`PG_BUS_AW-1:0] xfer_error_address,
-    input  wire [           NUM_CORES-1:0] xfer_event_error,
 
     output wire [          NUM_CORES*NUM_UNITS*3-1:0] fmap_op,
     output wire [          NUM_CORES*NUM_UNITS*2-1:0] fmap_mux,
@@ -120,38 +115,34 @@ module pg_regs #(
     input  wire [         NUM_CORES-1:0] entry_write,
     input  wire [NUM_CORES*`PG_PC_W-1:0] entry_value,
 
-    input wire                boot_running,
-    input wire [NUM_INIT-1:0] fw_refused,
-    input wire [        31:0] fw_address,
-    input wire [         4:0] fw_initiator,
+    input  wire                boot_running,
+    input  wire [NUM_INIT-1:0] fw_refused,
+    input  wire [        31:0] fw_address,
+    input  wire [         4:0] fw_initiator,
+    output wire                fw_event,
 
-    output wire irq_host
+    output wire [          11:0] irq_access_beat,
+    output wire                  irq_write_enable,
+    output wire [`PG_BUS_DW-1:0] irq_write_data,
+    output wire [`PG_BUS_SW-1:0] irq_write_strobe,
+    input  wire [`PG_BUS_DW-1:0] irq_read_data,
+    input  wire [           6:0] irq_status_bits,
+    input  wire [           6:0] irq_enable_bits
 );
 
   localparam BEAT_W = 12;
   localparam WORD_W = 32;
-  localparam IRQ_BITS = 7;
   localparam ID_W = `PG_AXI_ID_W;
   localparam [ID_W-1:0] HOST_ID = `PG_ID_HOST;
-  localparam CORE_WORDS = 16;
   localparam TASK_WORDS = 8;
 
   localparam [BEAT_W-1:0] BEAT_GLOBAL0 = 12'h000;
   localparam [BEAT_W-1:0] BEAT_GLOBAL1 = 12'h001;
   localparam [BEAT_W-1:0] BEAT_GLOBAL2 = 12'h002;
 
-  localparam IRQ_BOOT_DONE = 0;
-  localparam IRQ_BOOT_ERROR = 1;
-  localparam IRQ_TASKS_ENDED = 2;
-  localparam IRQ_EXCEPTION = 3;
-  localparam IRQ_ECC = 4;
-  localparam IRQ_BUS = 5;
-  localparam IRQ_FIREWALL = 6;
-
   localparam [WORD_W-1:0] CONFIG_VALUE = {
     8'd0, IRQ_LINES[7:0], NUM_REGS[7:0], NUM_UNITS[3:0], NUM_CORES[3:0]
   };
-  localparam [`PG_PC_W-1:0] VBASE_RESET = 10'h3C0;
 
   // access stage
   reg                                    access_valid_reg;
@@ -182,21 +173,11 @@ module pg_regs #(
   reg                                    active_reg;
   reg                                    boot_request_reg;
   reg                                    fetch_request_reg;
-  reg  [                   IRQ_BITS-1:0] irq_status_reg;
-  reg  [                   IRQ_BITS-1:0] irq_enable_reg;
   reg  [                     WORD_W-1:0] boot_table_reg;
   reg  [                            3:0] num_tasks_reg;
   reg  [                           15:0] win_base_reg;
   reg  [                     WORD_W-1:0] task_reg              [0:NUM_CORES*TASK_WORDS-1];
   reg  [                            2:0] remap_reg             [           0:NUM_CORES-1];
-  reg  [                  NUM_CORES-1:0] core_start_reg;
-  reg  [                  NUM_CORES-1:0] core_halt_reg;
-  reg  [                   `PG_PC_W-1:0] entry_reg             [           0:NUM_CORES-1];
-  reg  [                   `PG_PC_W-1:0] vbase_reg             [           0:NUM_CORES-1];
-  reg  [                            1:0] ecc_status_reg        [           0:NUM_CORES-1];
-  reg  [                     WORD_W-1:0] descriptor_reg        [           0:NUM_CORES-1];
-  reg  [                  NUM_CORES-1:0] xfer_start_reg;
-  reg                                    irq_host_reg;
 
   // responses
   reg                                    host_rsp_valid_reg;
@@ -214,19 +195,14 @@ module pg_regs #(
   wire [                       8*32-1:0] task_state_words;
   wire [NUM_CORES*TASK_WORDS*WORD_W-1:0] task_flat;
   wire [        8*TASK_WORDS*WORD_W-1:0] task_view;
-  wire [        8*CORE_WORDS*WORD_W-1:0] core_view;
-  wire [                 8*4*WORD_W-1:0] xfer_view;
+  wire [                 `PG_BUS_DW-1:0] core_read_data;
   wire [                     WORD_W-1:0] status_word;
 
-  wire [                   IRQ_BITS-1:0] irq_clear_bits;
-  wire [                   IRQ_BITS-1:0] irq_enable_bits;
   wire [                     WORD_W-1:0] boot_table_word;
   wire [                           15:0] win_base_bits;
   wire                                   unused_inputs;
-  wire [                   IRQ_BITS-1:0] irq_set;
   wire [                 `PG_BUS_DW-1:0] repair_read_data;
   wire [                     WORD_W-1:0] repair_cfg_word;
-  wire                                   fw_event;
 
   function [WORD_W-1:0] strobe_mask;
     input [3:0] strobe;
@@ -241,18 +217,6 @@ module pg_regs #(
     input [3:0] strobe;
     begin
       merge_word = (old_value & ~strobe_mask(strobe)) | (new_value & strobe_mask(strobe));
-    end
-  endfunction
-
-  function [`PG_PC_W-1:0] merge_pc;
-    input [`PG_PC_W-1:0] old_value;
-    input [`PG_PC_W-1:0] new_value;
-    input [1:0] strobe;
-    begin
-      merge_pc = {
-        strobe[1] ? new_value[`PG_PC_W-1:8] : old_value[`PG_PC_W-1:8],
-        strobe[0] ? new_value[7:0] : old_value[7:0]
-      };
     end
   endfunction
 
@@ -372,7 +336,7 @@ module pg_regs #(
   };
   assign global_beat0 = {status_word, 32'd0, CONFIG_VALUE, `PG_ID_VALUE};
   assign global_beat1 = {
-    {28'd0, num_tasks_reg}, boot_table_reg, {25'd0, irq_enable_reg}, {25'd0, irq_status_reg}
+    {28'd0, num_tasks_reg}, boot_table_reg, {25'd0, irq_enable_bits}, {25'd0, irq_status_bits}
   };
   assign global_beat2 = {
     {16'd0, coord_status}, repair_cfg_word, boot_cycles, {win_base_reg, 16'd0}
@@ -398,8 +362,6 @@ module pg_regs #(
         assign task_state_words[32*gk+:32] = 32'd0;
         assign remap_core[3*gk+:3] = gk[2:0];
         assign task_view[gk*TASK_WORDS*WORD_W+:TASK_WORDS*WORD_W] = {(TASK_WORDS * WORD_W) {1'b0}};
-        assign core_view[gk*CORE_WORDS*WORD_W+:CORE_WORDS*WORD_W] = {(CORE_WORDS * WORD_W) {1'b0}};
-        assign xfer_view[gk*4*WORD_W+:4*WORD_W] = {(4 * WORD_W) {1'b0}};
       end
     end
 
@@ -407,36 +369,6 @@ module pg_regs #(
       for (gw = 0; gw < TASK_WORDS; gw = gw + 1) begin : g_task_word
         assign task_flat[(gk*TASK_WORDS+gw)*WORD_W+:WORD_W] = task_reg[gk*TASK_WORDS+gw];
       end
-
-      assign core_view[gk*CORE_WORDS*WORD_W+:CORE_WORDS*WORD_W] = {
-        {30'd0, ecc_status_reg[gk]},
-        {16'd0, ecc_addr[16*gk+:16]},
-        ecc_count[32*gk+:32],
-        perf_hold_ext[32*gk+:32],
-        perf_hold_remote[32*gk+:32],
-        perf_hold_merge[32*gk+:32],
-        perf_hold_bank[32*gk+:32],
-        perf_interlock[32*gk+:32],
-        perf_bundles[32*gk+:32],
-        perf_cycles[32*gk+:32],
-        {28'd0, core_cause[4*gk+:4]},
-        {22'd0, core_epc[`PG_PC_W*gk+:`PG_PC_W]},
-        {22'd0, vbase_reg[gk]},
-        {22'd0, entry_reg[gk]},
-        {26'd0, core_halted[gk], core_running[gk], core_state[`PG_STATE_W*gk+:`PG_STATE_W]},
-        32'd0
-      };
-
-      assign xfer_view[gk*4*WORD_W+:4*WORD_W] = {
-        xfer_error_address[`PG_BUS_AW*gk+:`PG_BUS_AW],
-        {26'd0, xfer_code[2*gk+:2], 1'b0, xfer_error[gk], xfer_done[gk], xfer_busy[gk]},
-        32'd0,
-        descriptor_reg[gk]
-      };
-
-      assign core_entry[`PG_PC_W*gk+:`PG_PC_W] = entry_reg[gk];
-      assign core_vbase[`PG_PC_W*gk+:`PG_PC_W] = vbase_reg[gk];
-      assign xfer_descriptor[`PG_BUS_AW*gk+:`PG_BUS_AW] = descriptor_reg[gk];
     end
   endgenerate
 
@@ -457,10 +389,10 @@ module pg_regs #(
       read_data = task_state_words[128*access_beat_reg[0]+:128];
     end else if (access_beat_reg[BEAT_W-1:4] == 8'h01) begin
       read_data = task_view[128*access_beat_reg[3:0]+:128];
-    end else if (access_beat_reg[BEAT_W-1:5] == 7'h02) begin
-      read_data = core_view[128*access_beat_reg[4:0]+:128];
-    end else if ((access_beat_reg[BEAT_W-1:4] == 8'h08) && !access_beat_reg[0]) begin
-      read_data = xfer_view[128*access_beat_reg[3:1]+:128];
+    end else if ((access_beat_reg[BEAT_W-1:5] == 7'h02) || (access_beat_reg[BEAT_W-1:4] == 8'h08)) begin
+      read_data = core_read_data;
+    end else if (access_beat_reg[BEAT_W-1:4] == 8'h06) begin
+      read_data = irq_read_data;
     end
   end
 
@@ -504,8 +436,6 @@ module pg_regs #(
   assign unused_inputs = ^{host_req_addr[1:0], s_req_addr[31:16], s_req_addr[3:0]};
 
   // global registers
-  assign irq_clear_bits = access_wdata_reg[IRQ_BITS-1:0] & {IRQ_BITS{access_wstrb_reg[0]}};
-  assign irq_enable_bits = access_wstrb_reg[4] ? access_wdata_reg[32+:IRQ_BITS] : irq_enable_reg;
   assign boot_table_word = merge_word(
       boot_table_reg, access_wdata_reg[95:64], access_wstrb_reg[11:8]
   );
@@ -520,17 +450,14 @@ module pg_regs #(
       active_reg        <= 1'b0;
       boot_request_reg  <= 1'b0;
       fetch_request_reg <= 1'b0;
-      irq_enable_reg    <= {IRQ_BITS{1'b0}};
       boot_table_reg    <= boot_table_addr;
       num_tasks_reg     <= 4'd0;
       win_base_reg      <= 16'd0;
-      irq_host_reg      <= 1'b0;
     end else begin
       first_cycle_reg   <= 1'b0;
       active_reg        <= 1'b1;
       boot_request_reg  <= 1'b0;
       fetch_request_reg <= 1'b0;
-      irq_host_reg      <= |(irq_status_reg & irq_enable_reg);
 
       if (write_enable && (access_beat_reg == BEAT_GLOBAL0) && access_wstrb_reg[8]) begin
         boot_request_reg  <= access_wdata_reg[64];
@@ -538,7 +465,6 @@ module pg_regs #(
       end
 
       if (write_enable && (access_beat_reg == BEAT_GLOBAL1)) begin
-        irq_enable_reg <= irq_enable_bits;
         boot_table_reg <= boot_table_word;
         if (access_wstrb_reg[12]) begin
           num_tasks_reg <= access_wdata_reg[99:96];
@@ -557,25 +483,6 @@ module pg_regs #(
       if (num_tasks_write) begin
         num_tasks_reg <= num_tasks_value;
       end
-    end
-  end
-
-  // interrupt status, events win over a clear in the same cycle
-  assign irq_set[IRQ_BOOT_DONE]   = event_boot_done;
-  assign irq_set[IRQ_BOOT_ERROR]  = event_boot_error;
-  assign irq_set[IRQ_TASKS_ENDED] = event_tasks_ended;
-  assign irq_set[IRQ_EXCEPTION]   = |core_exception;
-  assign irq_set[IRQ_ECC]         = |ecc_uncorrectable;
-  assign irq_set[IRQ_BUS]         = (|bus_error) || (|xfer_event_error);
-  assign irq_set[IRQ_FIREWALL]    = fw_event;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status_reg <= {IRQ_BITS{1'b0}};
-    end else if (write_enable && (access_beat_reg == BEAT_GLOBAL1)) begin
-      irq_status_reg <= (irq_status_reg & ~irq_clear_bits) | irq_set;
-    end else begin
-      irq_status_reg <= irq_status_reg | irq_set;
     end
   end
 
@@ -607,9 +514,6 @@ module pg_regs #(
     for (gk = 0; gk < NUM_CORES; gk = gk + 1) begin : g_block
       localparam [BEAT_W-1:0] REMAP_BEAT = 12'h020 + (gk >> 2);
       localparam LANE = gk & 3;
-      localparam [BEAT_W-1:0] CORE_BEAT = 12'h040 + 4 * gk;
-      localparam [BEAT_W-1:0] CORE_ECC_BEAT = 12'h043 + 4 * gk;
-      localparam [BEAT_W-1:0] XFER_BEAT = 12'h080 + 2 * gk;
       localparam [2:0] REMAP_RESET = gk;
       localparam [2:0] REMAP_INDEX = gk;
 
@@ -623,62 +527,50 @@ module pg_regs #(
           remap_reg[gk] <= access_wdata_reg[32*LANE+:3];
         end
       end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          core_start_reg[gk] <= 1'b0;
-          core_halt_reg[gk]  <= 1'b0;
-          entry_reg[gk]      <= {`PG_PC_W{1'b0}};
-          vbase_reg[gk]      <= VBASE_RESET;
-        end else begin
-          if (write_enable && (access_beat_reg == CORE_BEAT)) begin
-            core_start_reg[gk] <= access_wdata_reg[0] && access_wstrb_reg[0];
-            core_halt_reg[gk] <= access_wdata_reg[1] && access_wstrb_reg[0];
-            entry_reg[gk] <= merge_pc(
-                entry_reg[gk], access_wdata_reg[64+:`PG_PC_W], access_wstrb_reg[9:8]
-            );
-            vbase_reg[gk] <= merge_pc(
-                vbase_reg[gk], access_wdata_reg[96+:`PG_PC_W], access_wstrb_reg[13:12]
-            );
-          end else begin
-            core_start_reg[gk] <= 1'b0;
-            core_halt_reg[gk]  <= 1'b0;
-          end
-
-          // the coordinator's release value wins over a host write in the same cycle
-          if (entry_write[gk]) begin
-            entry_reg[gk] <= entry_value[`PG_PC_W*gk+:`PG_PC_W];
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          ecc_status_reg[gk] <= 2'b00;
-        end else if (write_enable && (access_beat_reg == CORE_ECC_BEAT) &&
-                     access_wstrb_reg[12]) begin
-          ecc_status_reg[gk] <= (ecc_status_reg[gk] & ~access_wdata_reg[97:96]) |
-              {bus_error[gk], ecc_uncorrectable[gk]};
-        end else begin
-          ecc_status_reg[gk] <= ecc_status_reg[gk] | {bus_error[gk], ecc_uncorrectable[gk]};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          descriptor_reg[gk] <= {WORD_W{1'b0}};
-          xfer_start_reg[gk] <= 1'b0;
-        end else if (write_enable && (access_beat_reg == XFER_BEAT)) begin
-          descriptor_reg[gk] <= merge_word(
-              descriptor_reg[gk], access_wdata_reg[31:0], access_wstrb_reg[3:0]
-          );
-          xfer_start_reg[gk] <= access_wdata_reg[32] && access_wstrb_reg[4];
-        end else begin
-          xfer_start_reg[gk] <= 1'b0;
-        end
-      end
     end
   endgenerate
+
+  // core and transfer blocks
+  pg_core_regs #(
+      .NUM_CORES(NUM_CORES)
+  ) u_core_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .access_beat       (access_beat_reg),
+      .write_enable      (write_enable),
+      .write_data        (access_wdata_reg),
+      .write_strobe      (access_wstrb_reg),
+      .read_data         (core_read_data),
+      .core_start_request(core_start_request),
+      .core_halt_request (core_halt_request),
+      .core_entry        (core_entry),
+      .core_vbase        (core_vbase),
+      .entry_write       (entry_write),
+      .entry_value       (entry_value),
+      .core_state        (core_state),
+      .core_running      (core_running),
+      .core_halted       (core_halted),
+      .core_epc          (core_epc),
+      .core_cause        (core_cause),
+      .perf_cycles       (perf_cycles),
+      .perf_bundles      (perf_bundles),
+      .perf_interlock    (perf_interlock),
+      .perf_hold_bank    (perf_hold_bank),
+      .perf_hold_merge   (perf_hold_merge),
+      .perf_hold_remote  (perf_hold_remote),
+      .perf_hold_ext     (perf_hold_ext),
+      .ecc_count         (ecc_count),
+      .ecc_addr          (ecc_addr),
+      .ecc_uncorrectable (ecc_uncorrectable),
+      .bus_error         (bus_error),
+      .xfer_descriptor   (xfer_descriptor),
+      .xfer_start        (xfer_start),
+      .xfer_busy         (xfer_busy),
+      .xfer_done         (xfer_done),
+      .xfer_error        (xfer_error),
+      .xfer_code         (xfer_code),
+      .xfer_error_address(xfer_error_address)
+  );
 
   // repair blocks, repair configuration and the refusal log
   pg_repair_regs #(
@@ -720,23 +612,24 @@ module pg_regs #(
       .fw_refused            (fw_refused),
       .fw_address            (fw_address),
       .fw_initiator          (fw_initiator),
+      .core_halted           (core_halted),
       .host_refused          (access_fire && access_refused_reg),
       .host_refused_address  ({CSR_BASE[`PG_BUS_AW-1:16], access_beat_reg, access_lane_reg, 2'b00}),
       .fw_event              (fw_event)
   );
 
-  assign boot_request       = boot_request_reg;
-  assign fetch_request      = fetch_request_reg;
-  assign boot_table         = boot_table_reg;
-  assign num_tasks          = num_tasks_reg;
-  assign win_base           = win_base_reg;
-  assign task_words         = task_flat;
-  assign core_start_request = core_start_reg;
-  assign core_halt_request  = core_halt_reg;
-  assign xfer_start         = xfer_start_reg;
-  assign host_rsp_valid     = host_rsp_valid_reg;
-  assign host_rsp_rdata     = host_rsp_rdata_reg;
-  assign host_rsp_err       = host_rsp_err_reg;
-  assign irq_host           = irq_host_reg;
+  assign boot_request     = boot_request_reg;
+  assign fetch_request    = fetch_request_reg;
+  assign boot_table       = boot_table_reg;
+  assign num_tasks        = num_tasks_reg;
+  assign win_base         = win_base_reg;
+  assign task_words       = task_flat;
+  assign host_rsp_valid   = host_rsp_valid_reg;
+  assign host_rsp_rdata   = host_rsp_rdata_reg;
+  assign host_rsp_err     = host_rsp_err_reg;
+  assign irq_access_beat  = access_beat_reg;
+  assign irq_write_enable = write_enable;
+  assign irq_write_data   = access_wdata_reg;
+  assign irq_write_strobe = access_wstrb_reg;
 
 endmodule

@@ -41,12 +41,13 @@ module pg_repair_regs #(
     output wire [            31:0] barrier_limit,
     output wire [            31:0] watchdog_limit,
 
-    input  wire [NUM_INIT-1:0] fw_refused,
-    input  wire [        31:0] fw_address,
-    input  wire [         4:0] fw_initiator,
-    input  wire                host_refused,
-    input  wire [        31:0] host_refused_address,
-    output wire                fw_event
+    input  wire [ NUM_INIT-1:0] fw_refused,
+    input  wire [         31:0] fw_address,
+    input  wire [          4:0] fw_initiator,
+    input  wire [NUM_CORES-1:0] core_halted,
+    input  wire                 host_refused,
+    input  wire [         31:0] host_refused_address,
+    output wire                 fw_event
 );
 
   localparam NU = NUM_UNITS;
@@ -284,8 +285,9 @@ module pg_repair_regs #(
             if (key_write) begin
               key_armed_reg <= key_whole && (lane_data[0+:WORD_W] == KEY_FIRST);
             end
-            ctrl_selftest_reg <= write_control && write_strobe[4] && lane_data[32] && !busy;
-            ctrl_rebind_reg   <= write_control && write_strobe[4] && lane_data[33] && !busy;
+            ctrl_selftest_reg <= write_control && write_strobe[4] && lane_data[32] && !busy &&
+                core_halted[gk];
+            ctrl_rebind_reg <= write_control && write_strobe[4] && lane_data[33] && !busy;
           end
         end
 

@@ -23,6 +23,7 @@ module pg_xfer #(
     output wire [`PG_BUS_AW-1:0] error_address,
     output wire                  event_done,
     output wire                  event_error,
+    output wire                  chain_mode,
 
     output wire                     m_req_valid,
     input  wire                     m_req_ready,
@@ -478,6 +479,7 @@ module pg_xfer #(
   assign error_address = {error_address_reg, 4'b0000};
   assign event_done    = event_done_reg;
   assign event_error   = event_error_reg;
+  assign chain_mode    = chain_mode_reg;
 
   assign m_req_valid   = req_valid_reg;
   assign m_req_addr    = {req_beat_reg, 4'b0000};

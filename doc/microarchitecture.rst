@@ -532,6 +532,42 @@ Interrupt ports of ``pg_core``
 
 The core decides in ID, in a cycle where ``irq_valid`` is high and the boundary is eligible, and writes EPC, CAUSE and its interrupt mask in that cycle's edge. ``pg_irq`` clears the pending bit of ``irq_take_source`` in the cycle it sees ``irq_take`` and offers the next source no later than two cycles after that. The mask keeps a stale offer from being taken in between, because it is set from the take until a RETI takes effect, at least five cycles later. An assertion in the interrupt checker fails when a core takes a source that was not pending when it was offered.
 
+Interrupt controller
+~~~~~~~~~~~~~~~~~~~~
+
+``pg_irq`` holds IRQ_STATUS, IRQ_ENABLE, the route registers and the pending bits. The register block passes it every register write and the beat address of every access, and takes its read data for beats 0x060 to 0x06F and its IRQ_STATUS and IRQ_ENABLE bits for beat 0x001. The register block itself is ``pg_regs``, which arbitrates the host and the crossbar and holds the global registers, the task registers and REMAP. The CORE_k and XFER_k blocks are in ``pg_core_regs`` and the REPAIR_k blocks with the repair and refusal registers in ``pg_repair_regs``, both below ``pg_regs``.
+
+Delivery takes two register stages. The first registers, for each core, the sources that will be pending in the next cycle, have ENABLE set, name a task below NUM_CORES whose REMAP entry is this core, and find the core running. The second picks the highest PRIORITY among them, the lowest source on a tie, into the offer register. An event is therefore offered two cycles after its pulse, and a route, enable, remap or running change reaches the offer two cycles after it is made. The pick leaves out the sources that a core takes in the same cycle, and a source still offered to another core, which happens for one cycle after a remap moves its task. The new core is then offered the source only after the old core's take, if any, has cleared it, so a source is taken once for each event.
+
+The cluster events reach ``pg_irq`` as one-cycle pulses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - signal
+     - from
+   * - 16, 17, 18
+     - ``event_boot_done``, ``event_boot_error``, ``event_tasks_ended``
+     - coordinator
+   * - 19
+     - ``core_exception``
+     - decode of each core, for an illegal bundle or an unrepairable fault
+   * - 20
+     - ``ecc_uncorrectable``
+     - data TCM of each core
+   * - 21
+     - ``bus_error``
+     - load-store unit of each core, for an error response to a remote access
+   * - 22
+     - ``fw_event``
+     - refusal log of the register block, one cycle after the refusal
+   * - 23, 24
+     - ``event_done``, ``event_error`` with ``chain_mode``
+     - transfer controller of each core. ``chain_mode`` is high from the start of a descriptor chain until the next direct request, so it still names the run that ended in the cycle of its event
+
+The bound checker ``pg_irq_checker`` compares the pending bits every cycle with the events, takes and host clears of the cycle before, and checks each offer against the pending bits and routes of the two cycles before it, the offer of the best eligible source once the routes and eligible sources have held for three cycles, that no source is offered again two cycles after its take without a new event, that no source is taken twice for one event, and that a core takes only the source it was offered.
+
 Debug ports of ``pg_core``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -93,7 +93,7 @@ Testbench
 * A host on AXI4-Lite.
 * A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
 * A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
-* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers and the FIFOs (``dv/checkers``).
+* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run.
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
 
 At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.
@@ -355,6 +355,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - address map and DECERR, task windows with a remap write in mid-burst, response order per initiator, streaming rates, and the AXI4 manager against a subordinate that reorders and interleaves read data across IDs and answers with errors
      -
      - passes
+   * - ``unit-irq-1``, ``unit-irq1-1``, ``unit-irq8-1``
+     - the interrupt controller alone at four, one and eight cores under random route, IRQ_PENDING, IRQ_STATUS and IRQ_ENABLE writes, line pulses, events, remap and running changes, and cores that take offers under a mask. ``pg_irq_checker`` judges the pending bits and offers, the bench the register views, and every source that can be pending must be taken
+     -
+     - passes
    * - ``firewall`` (``xbar_firewall``)
      - every row of the access rights of :doc:`interface` from the host with no boot running, during boot and while the cores run (the model's rights decide), stores of every load-store port into its own and another core's defect record, the register block, its program TCM, another data TCM and external memory, and a boot with self-test whose repair-port writes are all taken. FW_ADDR, FW_INFO with its count and W1C, IRQ_STATUS bit 6, and ECC_STATUS bus errors of the refused stores
      -
@@ -362,7 +366,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``host`` (``host_port``, part of ``xfer_chains``)
      - reset values and access types of the register block, unused offsets, boot through the task registers, refusal of boot-register writes during boot, KEY rights, events and ``irq_host``, the window into every kind of target, and a descriptor chain from external memory into a data TCM and back
      -
-     - known failure at the four builds, because the registers of unbuilt units read zero and no write is refused (``dv/known_failures.txt``)
+     - passes at the four builds
    * - ``xfer_chains``
      - descriptor chains between all target kinds, bursts, errors and ERR_ADDR
      -

@@ -42,6 +42,7 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - Program rebinding engine per core: breadth-first search of the rebinding graph with rotations, forwarding and interlock checks against the previous bundles as rewritten, no exchange of two stores, fallback marks for bundles it cannot fix, and a known-answer check for the guard.
 - Repair coordinator: local phase on all cores in parallel (self-test, guard with key sequence, class check, load, rebinding), barrier with a time limit, election of a repair master, foreign repair of declined cores, task rebinding to a spare core or a swap partner, a progress watchdog with re-election, and release with each core's ENTRY written.
 - Region firewall in every crossbar initiator and on the host's register path, with repair privileges granted by the coordinator and refusals logged in FW_ADDR and FW_INFO.
+- Interrupt controller with 32 sources (the `irq_in` lines and nine cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core.
 - IEEE 1149.1 TAP with IDCODE and BYPASS.
 
 Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix). The register header for software is `include/pg_regs.h`.
@@ -121,11 +122,10 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | mutants of the front end and the self-test | out of CI in this state: the equivalence proof of M25 on the decode stage with the router no longer finishes, and M61 and M62 (forward selects and operand-use flags of test-mode packets that no observation depends on) survive their tests and wait for a proof. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run takes 26 minutes on 8 cores against the aim of ten, mostly the boots with self-test at the maximal build and the mutant runs |
 | walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
-| interrupt controller, debug module | not built: `irq_in` reaches no core, the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`), and the TAP's DEBUG instruction has no effect |
+| interrupt taking, debug module | the interrupt controller offers interrupts, but the cores do not take them yet (`irq_take` is tied low in `pg_core`), and the TAP's DEBUG instruction has no effect |
 | halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |
 | CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
-| self-test start | the self-test unit accepts a start while its core runs, and no assertion checks the halted rule |
 | engine at basic-block entries | loop bodies are rebound for the conservative case, but branch targets and a load read at distance three by the third bundle of a block are left to the router |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
 | testbench under Verilator | the build of the top-level testbench with the fault plant did not finish within 25 minutes, so `make test-verilator` is not run, and line and branch coverage is not measured |

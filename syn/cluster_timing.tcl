@@ -24,6 +24,7 @@ lappend units \
   "AXI4 manager"         {u_axi_mgr.*} {} \
   "host port"            {u_host.*} {} \
   "register block"       {u_regs.*} {} \
+  "interrupt controller" {u_irq.*} {} \
   "coordinator"          {u_coord.*} {} \
   "transfer controllers" {g_core*.u_xfer.*} {} \
   "repair ports"         {g_core*.u_repair_port.*} {} \

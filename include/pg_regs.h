@@ -88,6 +88,21 @@
 #define PG_IRQ_BUS_ERROR        0x00000020u
 #define PG_IRQ_FIREWALL         0x00000040u
 
+/* IRQ_ROUTE_s and the cluster event sources */
+#define PG_IRQ_ROUTE_TASK_MASK  0x00000007u
+#define PG_IRQ_ROUTE_ENABLE     0x00000008u
+#define PG_IRQ_ROUTE_PRIO_SHIFT 4
+#define PG_IRQ_ROUTE_PRIO_MASK  0x000000F0u
+#define PG_IRQ_SRC_BOOT_DONE    16u
+#define PG_IRQ_SRC_BOOT_ERROR   17u
+#define PG_IRQ_SRC_TASKS_ENDED  18u
+#define PG_IRQ_SRC_EXCEPTION    19u
+#define PG_IRQ_SRC_ECC_UNCORR   20u
+#define PG_IRQ_SRC_BUS_ERROR    21u
+#define PG_IRQ_SRC_FIREWALL     22u
+#define PG_IRQ_SRC_XFER_DONE    23u
+#define PG_IRQ_SRC_XFER_ERROR   24u
+
 /* NUM_TASKS and WIN_BASE */
 #define PG_NUM_TASKS_MASK       0x0000000Fu
 #define PG_WIN_BASE_MASK        0xFFFF0000u

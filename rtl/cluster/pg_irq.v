@@ -303,7 +303,7 @@ module pg_irq #(
     end
   end
 
-  // line inputs above the sixteen line sources
+  // lines above the sixteen line sources, bits outside the interrupt fields
   assign unused_inputs = ^{irq_lines, write_data, write_strobe};
 
   assign status_bits = status_reg;

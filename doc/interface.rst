@@ -596,9 +596,7 @@ The interrupt controller has 32 sources, each with a pending bit in IRQ_PENDING 
 
 Transfers that the coordinator starts during boot raise neither source 23 nor 24. The same events still set their IRQ_STATUS bits for the host, which IRQ_PENDING does not affect.
 
-A line that is high when ``rst_n`` is released becomes pending, because the synchroniser leaves reset low and so sees a rising edge.
-
-IRQ_ROUTE_s routes source *s* to task TASK, and so to the core that runs it through the remap table, which is read at the time of delivery. An interrupt therefore follows its task when the task is rebound to another core. Among the pending sources with ENABLE set that are routed to a running core's task, the one with the highest PRIORITY is offered to the core, the lowest source number first on a tie. A core takes the offered interrupt at its next eligible bundle boundary (:doc:`isa`). Its pending bit is then cleared, EPC and CAUSE are written, the interrupt mask is set and the core continues at ``VBASE + 4*(s+1)`` modulo PTCM_DEPTH. A source routed to a task whose core is not running, or that no core runs, stays pending. A task number at or above NUM_CORES names no task. A line's pending bit is set at most four cycles after its rising edge at the pin, an event's in the cycle after the event, and a pending source is offered to its core at most three cycles after its bit is set, or after the change of route, enable, remap or running state that makes it eligible.
+IRQ_ROUTE_s routes source *s* to task TASK, and so to the core that runs it through the remap table, which is read at the time of delivery. An interrupt therefore follows its task when the task is rebound to another core. Among the pending sources with ENABLE set that are routed to a running core's task, the one with the highest PRIORITY is offered to the core, the lowest source number first on a tie. A core takes the offered interrupt at its next eligible bundle boundary (:doc:`isa`). Its pending bit is then cleared, EPC and CAUSE are written, the interrupt mask is set and the core continues at ``VBASE + 4*(s+1)`` modulo PTCM_DEPTH. A source routed to a task whose core is not running, or that no core runs, stays pending. A task number at or above NUM_CORES names no task. A line's pending bit is set at most four cycles after its rising edge at the pin, an event's in the cycle after the event, and a pending source is offered to its core at most three cycles after its bit is set, or after the change of route, enable, remap or running state that makes it eligible. A line that is high when ``rst_n`` is released becomes pending, because the synchroniser leaves reset low and so sees a rising edge.
 
 The host clears pending bits with IRQ_PENDING (W1C). An event that arrives while its source is pending is merged with it and taken once. The following meet on one pending bit:
 

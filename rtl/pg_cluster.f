@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/core/pg_core.f
 rtl/lib/pg_sync.v
+rtl/lib/pg_sync_async_reset.v
 rtl/lib/pg_fifo.v
 rtl/cluster/pg_bus_slice.v
 rtl/cluster/pg_xbar_decode.v
@@ -11,6 +12,8 @@ rtl/cluster/pg_xbar_target.v
 rtl/cluster/pg_xbar.v
 rtl/cluster/pg_axi_mgr.v
 rtl/cluster/pg_tap.v
+rtl/cluster/pg_debug_tck.v
+rtl/cluster/pg_debug.v
 rtl/cluster/pg_xfer.v
 rtl/cluster/pg_repair_port.v
 rtl/cluster/pg_repair_regs.v

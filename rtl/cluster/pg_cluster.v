@@ -333,11 +333,21 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] repair_progress;
 
   wire [                      IRQ_LINES-1:0] irq_sync;
-  wire                                       debug_select;
   wire                                       debug_capture;
-  wire                                       debug_shift;
   wire                                       debug_update;
-  wire [                     DEBUG_DR_W-1:0] debug_update_data;
+  wire [                     DEBUG_DR_W-1:0] debug_shift_data;
+  wire [                     DEBUG_DR_W-1:0] debug_capture_data;
+  wire                                       debug_command_req;
+  wire [                                3:0] debug_command_op;
+  wire [                               31:0] debug_command_addr;
+  wire [                               31:0] debug_command_data;
+  wire                                       debug_command_ack;
+  wire                                       debug_clock_ready;
+  wire [                                3:0] debug_result_op;
+  wire [                                1:0] debug_result_status;
+  wire [                               31:0] debug_result_data;
+  wire [                      NUM_CORES-1:0] debug_clock_halted;
+  wire [                      NUM_CORES-1:0] coord_halt_req;
   wire                                       unused_signals;
 
   // cores and their transfer controllers
@@ -565,16 +575,6 @@ module pg_cluster #(
       );
     end
   endgenerate
-
-  // debug initiator, idle in this build
-  assign init_req_valid[PORT_DEBUG]        = 1'b0;
-  assign init_req_addr[PORT_DEBUG*AW+:AW]  = {AW{1'b0}};
-  assign init_req_write[PORT_DEBUG]        = 1'b0;
-  assign init_req_len[PORT_DEBUG*LW+:LW]   = {LW{1'b0}};
-  assign init_req_last[PORT_DEBUG]         = 1'b1;
-  assign init_req_wdata[PORT_DEBUG*DW+:DW] = {DW{1'b0}};
-  assign init_req_wstrb[PORT_DEBUG*SW+:SW] = {SW{1'b0}};
-  assign init_rsp_ready[PORT_DEBUG]        = 1'b1;
 
   pg_xbar #(
       .NUM_CORES(NUM_CORES)
@@ -897,7 +897,7 @@ module pg_cluster #(
       .core_cause             (core_cause),
       .core_start             (core_start),
       .core_entry             (core_entry),
-      .core_halt_req          (core_halt_req),
+      .core_halt_req          (coord_halt_req),
       .core_task_id           (core_task_id),
       .xfer_direct_valid      (xfer_direct_valid),
       .xfer_direct_ready      (xfer_direct_ready),
@@ -956,7 +956,7 @@ module pg_cluster #(
       .sync_out(irq_sync)
   );
 
-  // test access port, its debug register captures zero
+  // test access port and the TCK side of the debug module
   pg_tap #(
       .DEBUG_DR_W(DEBUG_DR_W)
   ) u_tap (
@@ -965,54 +965,98 @@ module pg_cluster #(
       .jtag_tms        (jtag_tms),
       .jtag_tdi        (jtag_tdi),
       .jtag_tdo        (jtag_tdo),
-      .dbg_select      (debug_select),
       .dbg_capture     (debug_capture),
-      .dbg_shift       (debug_shift),
       .dbg_update      (debug_update),
-      .dbg_capture_data({DEBUG_DR_W{1'b0}}),
-      .dbg_update_data (debug_update_data)
+      .dbg_capture_data(debug_capture_data),
+      .dbg_shift_data  (debug_shift_data)
   );
+
+  pg_debug_tck #(
+      .NUM_CORES(NUM_CORES)
+  ) u_debug_tck (
+      .jtag_tck        (jtag_tck),
+      .jtag_trst_n     (jtag_trst_n),
+      .dbg_capture     (debug_capture),
+      .dbg_update      (debug_update),
+      .dbg_shift_data  (debug_shift_data),
+      .dbg_capture_data(debug_capture_data),
+      .command_req     (debug_command_req),
+      .command_op      (debug_command_op),
+      .command_addr    (debug_command_addr),
+      .command_data    (debug_command_data),
+      .command_ack     (debug_command_ack),
+      .clock_ready     (debug_clock_ready),
+      .result_op       (debug_result_op),
+      .result_status   (debug_result_status),
+      .result_data     (debug_result_data),
+      .clock_halted    (debug_clock_halted)
+  );
+
+  // debug module, clk side
+  pg_debug #(
+      .NUM_CORES(NUM_CORES)
+  ) u_debug (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .command_req    (debug_command_req),
+      .command_op     (debug_command_op),
+      .command_addr   (debug_command_addr),
+      .command_data   (debug_command_data),
+      .command_ack    (debug_command_ack),
+      .clock_ready    (debug_clock_ready),
+      .result_op      (debug_result_op),
+      .result_status  (debug_result_status),
+      .result_data    (debug_result_data),
+      .clock_halted   (debug_clock_halted),
+      .boot_running   (boot_running),
+      .core_state     (core_state),
+      .core_running   (core_running),
+      .core_halted    (core_halted),
+      .dbg_halt_req   (dbg_halt_req),
+      .dbg_resume     (dbg_resume),
+      .dbg_step       (dbg_step),
+      .dbg_bp_enable  (dbg_bp_enable),
+      .dbg_bp_addr    (dbg_bp_addr),
+      .dbg_halt_reason(dbg_halt_reason),
+      .dbg_bp_hit     (dbg_bp_hit),
+      .dbg_pc         (dbg_pc),
+      .dbg_reg_valid  (dbg_reg_valid),
+      .dbg_reg_write  (dbg_reg_write),
+      .dbg_reg_space  (dbg_reg_space),
+      .dbg_reg_index  (dbg_reg_index),
+      .dbg_reg_wdata  (dbg_reg_wdata),
+      .dbg_reg_done   (dbg_reg_done),
+      .dbg_reg_error  (dbg_reg_error),
+      .dbg_reg_rdata  (dbg_reg_rdata),
+      .m_req_valid    (init_req_valid[PORT_DEBUG]),
+      .m_req_ready    (init_req_ready[PORT_DEBUG]),
+      .m_req_addr     (init_req_addr[PORT_DEBUG*AW+:AW]),
+      .m_req_write    (init_req_write[PORT_DEBUG]),
+      .m_req_len      (init_req_len[PORT_DEBUG*LW+:LW]),
+      .m_req_last     (init_req_last[PORT_DEBUG]),
+      .m_req_wdata    (init_req_wdata[PORT_DEBUG*DW+:DW]),
+      .m_req_wstrb    (init_req_wstrb[PORT_DEBUG*SW+:SW]),
+      .m_rsp_valid    (init_rsp_valid[PORT_DEBUG]),
+      .m_rsp_ready    (init_rsp_ready[PORT_DEBUG]),
+      .m_rsp_rdata    (init_rsp_rdata[PORT_DEBUG*DW+:DW]),
+      .m_rsp_err      (init_rsp_err[PORT_DEBUG*2+:2]),
+      .m_rsp_last     (init_rsp_last[PORT_DEBUG])
+  );
+
+  // halt requests of the register block and the debug module
+  assign core_halt_req = coord_halt_req | dbg_halt_req;
 
   // interrupt controller, not built yet
   assign irq_offer_valid  = {NUM_CORES{1'b0}};
   assign irq_offer_source = {NUM_CORES * SRC_W{1'b0}};
 
-  // debug module, not built yet
-  assign dbg_halt_req  = {NUM_CORES{1'b0}};
-  assign dbg_resume    = {NUM_CORES{1'b0}};
-  assign dbg_step      = {NUM_CORES{1'b0}};
-  assign dbg_bp_enable = {NUM_CORES * BP{1'b0}};
-  assign dbg_bp_addr   = {NUM_CORES * BP * PC_W{1'b0}};
-  assign dbg_reg_valid = {NUM_CORES{1'b0}};
-  assign dbg_reg_write = {NUM_CORES{1'b0}};
-  assign dbg_reg_space = {NUM_CORES * SPACE_W{1'b0}};
-  assign dbg_reg_index = {NUM_CORES * 6{1'b0}};
-  assign dbg_reg_wdata = {NUM_CORES * 32{1'b0}};
-
   // signals with no consumer in this build
   assign unused_signals = ^{
     irq_sync,
-    debug_select,
-    debug_capture,
-    debug_shift,
-    debug_update,
-    debug_update_data,
-    init_req_ready[PORT_DEBUG],
-    init_rsp_valid[PORT_DEBUG],
-    init_rsp_rdata[PORT_DEBUG*DW+:DW],
-    init_rsp_err[PORT_DEBUG*2+:2],
-    init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
     selftest_busy,
     irq_take,
-    irq_take_source,
-    dbg_halt_req,
-    dbg_halt_reason,
-    dbg_bp_hit,
-    dbg_pc,
-    dbg_reg_done,
-    dbg_reg_error,
-    dbg_reg_rdata
+    irq_take_source
   };
 
 endmodule

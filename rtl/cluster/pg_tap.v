@@ -1,19 +1,17 @@
 `include "pg_defs.vh"
 
 module pg_tap #(
-    parameter DEBUG_DR_W = 40
+    parameter DEBUG_DR_W = `PG_DBG_DR_W
 ) (
     input  wire                  jtag_tck,
     input  wire                  jtag_trst_n,
     input  wire                  jtag_tms,
     input  wire                  jtag_tdi,
     output wire                  jtag_tdo,
-    output wire                  dbg_select,
     output wire                  dbg_capture,
-    output wire                  dbg_shift,
     output wire                  dbg_update,
     input  wire [DEBUG_DR_W-1:0] dbg_capture_data,
-    output wire [DEBUG_DR_W-1:0] dbg_update_data
+    output wire [DEBUG_DR_W-1:0] dbg_shift_data
 );
 
   localparam IDCODE_W = 32;
@@ -106,7 +104,6 @@ module pg_tap #(
   reg bypass_reg;
   reg [IDCODE_W-1:0] idcode_shift_reg;
   reg [DEBUG_DR_W-1:0] debug_shift_reg;
-  reg [DEBUG_DR_W-1:0] debug_update_reg;
 
   always @(posedge jtag_tck) begin
     if (state_reg == CAPTURE_DR) begin
@@ -121,9 +118,6 @@ module pg_tap #(
       if (debug_selected) begin
         debug_shift_reg <= {jtag_tdi, debug_shift_reg[DEBUG_DR_W-1:1]};
       end
-    end
-    if ((state_reg == UPDATE_DR) && debug_selected) begin
-      debug_update_reg <= debug_shift_reg;
     end
   end
 
@@ -141,10 +135,8 @@ module pg_tap #(
   end
 
   assign jtag_tdo = tdo_reg;
-  assign dbg_select = debug_selected;
   assign dbg_capture = debug_selected & (state_reg == CAPTURE_DR);
-  assign dbg_shift = debug_selected & (state_reg == SHIFT_DR);
   assign dbg_update = debug_selected & (state_reg == UPDATE_DR);
-  assign dbg_update_data = debug_update_reg;
+  assign dbg_shift_data = debug_shift_reg;
 
 endmodule

@@ -16,3 +16,5 @@ dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
 dv/tb/tb_top.sv
 dv/checkers/pg_router_checker.sv
+dv/checkers/pg_debug_checker.sv
+dv/checkers/pg_debug_tck_checker.sv

@@ -1,0 +1,233 @@
+`include "pg_defs.vh"
+
+module pg_debug_checker #(
+    parameter int NUM_CORES = 4
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              req_sync,
+    input logic [                                       3:0] command_op,
+    input logic [                                      31:0] command_addr,
+    input logic [                                      31:0] command_data,
+    input logic                                              command_ack,
+    input logic                                              clock_ready,
+    input logic [                                       3:0] result_op,
+    input logic [                                       1:0] result_status,
+    input logic [                                      31:0] result_data,
+    input logic [                                       3:0] state_reg,
+    input logic                                              finish,
+    input logic [                                       1:0] owed_reg,
+    input logic                                              reg_owed_reg,
+    input logic [                             NUM_CORES-1:0] core_halted,
+    input logic [                             NUM_CORES-1:0] dbg_resume,
+    input logic [                             NUM_CORES-1:0] dbg_step,
+    input logic [                             NUM_CORES-1:0] dbg_reg_valid,
+    input logic [                             NUM_CORES-1:0] dbg_reg_done,
+    input logic [         NUM_CORES*`PG_NUM_BREAKPOINTS-1:0] dbg_bp_enable,
+    input logic [NUM_CORES*`PG_NUM_BREAKPOINTS*`PG_PC_W-1:0] dbg_bp_addr,
+    input logic                                              m_req_valid,
+    input logic                                              m_req_ready,
+    input logic [                            `PG_BUS_AW-1:0] m_req_addr,
+    input logic                                              m_req_write,
+    input logic [                         `PG_BUS_LEN_W-1:0] m_req_len,
+    input logic                                              m_req_last,
+    input logic [                            `PG_BUS_DW-1:0] m_req_wdata,
+    input logic [                            `PG_BUS_SW-1:0] m_req_wstrb,
+    input logic                                              m_rsp_valid,
+    input logic                                              m_rsp_ready,
+    input logic                                              m_rsp_last
+);
+
+  localparam int BP = `PG_NUM_BREAKPOINTS;
+  localparam int PC_W = `PG_PC_W;
+  localparam logic [3:0] S_IDLE = 4'd1;
+  localparam logic [3:0] S_DECODE = 4'd2;
+  localparam logic [3:0] S_MEM_RSP = 4'd4;
+  localparam logic [3:0] S_REG = 4'd5;
+  localparam logic [3:0] S_DRAIN = 4'd10;
+  localparam logic [3:0] S_ABORTED = 4'd11;
+
+  // shadow of the commands, and of the command that owns each owed response
+  int command_number;
+  int owed;
+  int owner_queue[$];
+  int reg_owner;
+  logic reg_pending;
+  logic req_fire;
+  logic rsp_fire;
+
+  assign req_fire = m_req_valid && m_req_ready;
+  assign rsp_fire = m_rsp_valid && m_rsp_ready && m_rsp_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      command_number <= 0;
+      owed <= 0;
+      owner_queue.delete();
+      reg_pending <= 1'b0;
+      reg_owner   <= -1;
+    end else begin
+      if (state_reg == S_IDLE && req_sync) command_number <= command_number + 1;
+      if (req_fire) owner_queue.push_back(command_number);
+      if (rsp_fire && owner_queue.size() > 0) void'(owner_queue.pop_front());
+      owed <= owed + int'(req_fire) - int'(rsp_fire);
+      if (|dbg_reg_valid) begin
+        reg_pending <= 1'b1;
+        reg_owner   <= command_number;
+      end else if (reg_pending && |dbg_reg_done) begin
+        reg_pending <= 1'b0;
+      end
+    end
+  end
+
+  // four-phase handshake, clk side
+  a_ack_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(command_ack) |-> $past(req_sync))
+  else $error("a_ack_needs_request");
+
+  a_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) command_ack && req_sync |=> command_ack)
+  else $error("a_ack_held");
+
+  a_ack_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) command_ack && !req_sync |=> !command_ack)
+  else $error("a_ack_drops");
+
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) command_ack |-> $stable(
+      {result_op, result_status, result_data}
+  ))
+  else $error("a_result_stable");
+
+  // the TCK side holds the command words while its request is up
+  a_command_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_sync |-> $stable(
+      {command_op, command_addr, command_data}
+  ))
+  else $error("a_command_stable");
+
+  a_ready_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clock_ready |-> !command_ack && owed_reg == 2'd0 && !reg_owed_reg && !m_req_valid)
+  else $error("a_ready_quiet");
+
+  a_result_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |=> result_status != `PG_DBG_BUSY)
+  else $error("a_result_status_known");
+
+  // initiator
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && !m_req_ready |=> m_req_valid &&
+      $stable(
+      {m_req_addr, m_req_write, m_req_len, m_req_last, m_req_wdata, m_req_wstrb}
+  ))
+  else $error("a_req_held");
+
+  a_req_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_req_valid |-> m_req_len == '0 && m_req_last)
+  else $error("a_req_one_beat");
+
+  a_req_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && m_req_write |-> m_req_wstrb == (16'h000F << {m_req_addr[3:2], 2'b00}))
+  else $error("a_req_one_word");
+
+  a_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) m_req_valid |-> owed == 0)
+  else $error("a_one_outstanding");
+
+  // owed responses
+  a_owed_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_fire |-> owed > 0)
+  else $error("a_owed_not_negative");
+
+  a_owed_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(owed_reg) == owed)
+  else $error("a_owed_count");
+
+  // a response completes only the command that asked for it
+  a_rsp_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == S_MEM_RSP && rsp_fire && finish |->
+      owner_queue.size() > 0 && owner_queue[0] == command_number)
+  else $error("a_rsp_owner");
+
+  a_reg_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == S_REG && finish |-> reg_pending && reg_owner == command_number)
+  else $error("a_reg_owner");
+
+  a_start_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == S_DECODE |-> owed == 0 && !reg_pending)
+  else $error("a_start_drained");
+
+  // core ports
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    a_reg_valid_halted :
+    assert property (@(posedge clk) disable iff (!rst_n) dbg_reg_valid[core] |-> core_halted[core])
+    else $error("a_reg_valid_halted");
+
+    a_reg_valid_once :
+    assert property (@(posedge clk) disable iff (!rst_n) dbg_reg_valid[core] |-> !reg_pending)
+    else $error("a_reg_valid_once");
+
+    a_resume_halted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbg_resume[core] || dbg_step[core] |-> core_halted[core])
+    else $error("a_resume_halted");
+
+    a_bp_static :
+    assert property (@(posedge clk) disable iff (!rst_n) !core_halted[core] && $past(
+        !core_halted[core]
+    ) |-> $stable(
+        {dbg_bp_enable[core*BP+:BP], dbg_bp_addr[core*BP*PC_W+:BP*PC_W]}
+    ))
+    else $error("a_bp_static");
+  end
+
+  c_abort_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) state_reg == S_DRAIN && owed > 0);
+  c_abort_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) state_reg == S_ABORTED);
+
+endmodule
+
+bind pg_debug pg_debug_checker #(
+    .NUM_CORES(NUM_CORES)
+) u_pg_debug_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_sync     (req_sync),
+    .command_op   (command_op),
+    .command_addr (command_addr),
+    .command_data (command_data),
+    .command_ack  (command_ack),
+    .clock_ready  (clock_ready),
+    .result_op    (result_op),
+    .result_status(result_status),
+    .result_data  (result_data),
+    .state_reg    (state_reg),
+    .finish       (finish),
+    .owed_reg     (owed_reg),
+    .reg_owed_reg (reg_owed_reg),
+    .core_halted  (core_halted),
+    .dbg_resume   (dbg_resume),
+    .dbg_step     (dbg_step),
+    .dbg_reg_valid(dbg_reg_valid),
+    .dbg_reg_done (dbg_reg_done),
+    .dbg_bp_enable(dbg_bp_enable),
+    .dbg_bp_addr  (dbg_bp_addr),
+    .m_req_valid  (m_req_valid),
+    .m_req_ready  (m_req_ready),
+    .m_req_addr   (m_req_addr),
+    .m_req_write  (m_req_write),
+    .m_req_len    (m_req_len),
+    .m_req_last   (m_req_last),
+    .m_req_wdata  (m_req_wdata),
+    .m_req_wstrb  (m_req_wstrb),
+    .m_rsp_valid  (m_rsp_valid),
+    .m_rsp_ready  (m_rsp_ready),
+    .m_rsp_last   (m_rsp_last)
+);

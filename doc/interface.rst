@@ -656,7 +656,7 @@ The debug module behind DEBUG runs one command at a time. A command is shifted i
      - OP
      - OP of the last command that completed
 
-STATUS is BUSY while a command runs, while ``rst_n`` is asserted and while the clock side still owes responses of an access aborted by ``jtag_trst_n``. RESULT is zero while STATUS is BUSY. A scan whose Capture-DR reported BUSY starts no command at its Update-DR, so a probe repeats a command until the capture of the scan that carries it reports OK or ERROR. An OP of 0 (NOP) starts nothing and only reads the status. HALTED shows each core's halted flag (STATE bit 5) at the time of capture.
+STATUS is BUSY while a command runs, while ``rst_n`` is asserted and while the clock side still owes responses of an access aborted by ``jtag_trst_n``. RESULT is zero while STATUS is BUSY. A scan whose Capture-DR reported BUSY starts no command at its Update-DR, so a probe repeats a command until the capture of the scan that carries it reports OK or ERROR. An OP of 0 (NOP) starts nothing and only reads the status. HALTED shows each core's halted flag (STATE bit 5) at the time of capture. After ``jtag_trst_n`` the capture shows OP 0, RESULT 0 and STATUS OK, when not BUSY, until a command completes. RESULT is zero for a command without read data and for a command that ends with ERROR.
 
 .. list-table::
    :header-rows: 1
@@ -714,7 +714,7 @@ A command ends with ERROR when its core index is at or above NUM_CORES, when OP 
 
 RESUME and STEP need the core halted in state halted (code 9) with no boot running. RESUME continues where the core stopped. The bundle that the core would have issued next is kept as PC when it halts, together with the loop state and the delay slots still owed to a taken branch, so a core halted in a delay slot resumes in it. After a HALT operation the core resumes at the bundle after it in execution order, with no branch pending. STEP issues exactly one bundle from PC, with all its issue cycles when it is split, and halts again before the next one with halt reason 2. A stepped branch therefore leaves its delay slots to the following steps. A stepped illegal bundle takes the exception and the core halts before the vector bundle. No interrupt is taken at the boundary that a STEP or RESUME starts from, or at the end of a step.
 
-Each core has four breakpoints. A core halts with halt reason 3 before the first issue cycle of a bundle whose address matches an enabled breakpoint, also in a delay slot or at an interrupt vector, except for the first bundle that issues after a RESUME or a STEP, so a resumed core moves past the breakpoint that stopped it. A breakpoint and an interrupt at one boundary: the breakpoint wins and the interrupt stays pending. The breakpoint registers are in the ``clk`` domain, keep their values while their core runs and are cleared by ``rst_n``.
+Each core has four breakpoints. A core halts with halt reason 3 before the first issue cycle of a bundle whose address matches an enabled breakpoint, also in a delay slot or at an interrupt vector, except for the first bundle that issues after a RESUME or a STEP, so a resumed core moves past the breakpoint that stopped it. A breakpoint and an interrupt at one boundary: the breakpoint wins and the interrupt stays pending. The breakpoint registers are in the ``clk`` domain, keep their values while their core runs and are cleared by ``rst_n``. A BP_WRITE to a running core is stored at once, and the core uses the new value from its next halt on.
 
 REG_READ and REG_WRITE need the core halted with no boot running, and an index inside the space:
 
@@ -742,14 +742,16 @@ REG_READ and REG_WRITE need the core halted with no boot running, and an index i
 
 Addresses and loop starts and ends are bundle addresses in bits [9:0], loop counts are 16 bits. A write of PC drops the delay slots owed, so the core resumes exactly at the written PC. A write to index 11 is ignored and completes OK.
 
-MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17) with the host's rights under the firewall, as one-beat accesses with the strobes of the addressed word. A HALT, RESUME or STEP of a core that is already in the requested state completes OK without effect, except that RESUME and STEP follow the rules above.
+MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17) with the host's rights under the firewall, as one-beat accesses with the strobes of the addressed word. A HALT, RESUME or STEP of a core that is already in the requested state completes OK without effect, except that RESUME and STEP follow the rules above. The halt request of a HALT stays raised until the core reports halted, beside CTRL.HALT on the same request line of the core.
 
 Resets
 ------
 
 ``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: the AXI4-Lite ready signals are low, and the AXI4 manager drives no valid and accepts no response. The testbench resets its AXI partners with it, because the cluster neither completes nor expects a transfer begun before the reset. The ready signals stay low in the first cycle after release and rise in the second, so a request presented in the first cycle is accepted one cycle later. The data TCMs are then initialised (:doc:`memory`), and accesses to them wait until that is done. Program TCMs and their marks keep their contents. The TAP keeps its state.
 
-``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug command in flight is aborted: a memory access that the crossbar has taken still completes at its target, but the clock side discards the responses still owed to it and answers BUSY until none remain. A core halt request already delivered stays in effect. A reset of ``rst_n`` alone aborts a running command too, and the capture reports BUSY until ``rst_n`` is released and the clock side is idle. Breakpoints are then cleared.
+``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug command in flight is aborted: a memory access already offered to the crossbar still completes at its target, but the clock side discards the responses still owed to it and answers BUSY until none remain. A register access already sent to a core is finished in the same way. A core halt request already delivered stays in effect. A Test-Logic-Reset entered through ``jtag_tms`` alone aborts nothing, and the command's result is captured by the next scan of DEBUG.
+
+A reset of ``rst_n`` alone aborts a running command too, and the capture reports BUSY until ``rst_n`` is released and the clock side is idle. The aborted command then ends with ERROR, and whatever it did before the reset stays done. A command that reaches the clock side while ``rst_n`` is asserted is aborted in the same way. Breakpoints and debug halt requests are cleared by ``rst_n``.
 
 Where requests meet
 -------------------

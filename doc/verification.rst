@@ -379,18 +379,22 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - OpenOCD over remote_bitbang reads IDCODE
      -
      - not written yet, the socket is not written
+   * - ``debug_bringup``
+     - the debug register after ``jtag_trst_n``, STATUS against the STATE register, MEM_WRITE and MEM_READ of a data TCM and of external memory, ERROR for the own data TCM window, OP 11 and above and a missing core, BP_WRITE and BP_READ, BUSY during ``rst_n`` and breakpoints cleared by it
+     -
+     - passes at the four builds
    * - ``jtag_reset_debug_access``
      - TAP reset during a backpressured debug memory read, then a register read
      - DR-15
-     - not written yet, debug module not built
+     - not written yet
    * - ``debug_halt_step``
      - halt, step, breakpoints and register access
      -
-     - not written yet, debug module not built
+     - not written yet. Step, resume, breakpoints and register access also wait for the core's debug logic
    * - ``reset`` (``reset_clk_domain``, ``reset_tap_domain``)
      - ``rst_n`` while the programs load and while they store to external memory, each followed by an access in the first cycle after release, and ``jtag_trst_n`` in mid-shift while the cores run, followed at once by a full IDCODE shift
      -
-     - passes at the four builds. A TAP reset during a debug access is not tested, because the debug module is not built
+     - passes at the four builds. A TAP reset during a debug access is the case of ``jtag_reset_debug_access``
 
 Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). The stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
 

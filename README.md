@@ -9,10 +9,14 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
                           |                              |
               +-----------+-----------+            +-----+-----+
               | register block, repair|            |    TAP    |
-              | coordinator, host port|            +-----------+
-              +-----------+-----------+
-                          |
-   +----------------------+---------------------------------------+
+              | coordinator, host port|            | TCK side  |
+              +-----------+-----------+            +-----+-----+
+                          |                              | handshake
+                          |                        +-----+-----+
+                          |                        |   debug   |
+                          |                        +-----+-----+
+                          |                              |
+   +----------------------+------------------------------+--------+
    | crossbar, 128 bits, region firewall, address map, remap table|
    +-----+--------------+-----------------+--------------+--------+
          |              |                 |              |
@@ -42,7 +46,7 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - Program rebinding engine per core: breadth-first search of the rebinding graph with rotations, forwarding and interlock checks against the previous bundles as rewritten, no exchange of two stores, fallback marks for bundles it cannot fix, and a known-answer check for the guard.
 - Repair coordinator: local phase on all cores in parallel (self-test, guard with key sequence, class check, load, rebinding), barrier with a time limit, election of a repair master, foreign repair of declined cores, task rebinding to a spare core or a swap partner, a progress watchdog with re-election, and release with each core's ENTRY written.
 - Region firewall in every crossbar initiator and on the host's register path, with repair privileges granted by the coordinator and refusals logged in FW_ADDR and FW_INFO.
-- IEEE 1149.1 TAP with IDCODE and BYPASS.
+- IEEE 1149.1 TAP with IDCODE, BYPASS and a debug access register: halt, resume and single step of each core, four bundle-address breakpoints per core, register access of a halted core, and cluster memory access as a crossbar initiator, all across a four-phase handshake to the core clock (`doc/interface.rst`).
 
 Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix). The register header for software is `include/pg_regs.h`.
 
@@ -121,7 +125,8 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | mutants of the front end and the self-test | out of CI in this state: the equivalence proof of M25 on the decode stage with the router no longer finishes, and M61 and M62 (forward selects and operand-use flags of test-mode packets that no observation depends on) survive their tests and wait for a proof. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run takes 26 minutes on 8 cores against the aim of ten, mostly the boots with self-test at the maximal build and the mutant runs |
 | walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
-| interrupt controller, debug module | not built: `irq_in` reaches no core, the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`), and the TAP's DEBUG instruction has no effect |
+| interrupt controller | not built: `irq_in` reaches no core, and the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`) |
+| debug commands on a core | the core's debug logic is not built, so a core ignores RESUME and STEP and never answers a register access. These commands stay BUSY until `jtag_trst_n` or `rst_n`, breakpoints never halt a core, and STATUS reports PC and halt reason as zero. HALT, STATUS, the breakpoint registers and memory access work |
 | halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |
 | CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |

@@ -28,7 +28,9 @@ lappend units \
   "transfer controllers" {g_core*.u_xfer.*} {} \
   "repair ports"         {g_core*.u_repair_port.*} {} \
   "engines"              {g_core*.u_engine.*} {} \
-  "TAP"                  {u_tap.*} {}
+  "TAP"                  {u_tap.*} {} \
+  "debug, TCK side"      {u_debug_tck.*} {} \
+  "debug, clk side"      {u_debug.*} {}
 
 proc unit_cells {patterns excluded} {
   set cells {}

@@ -390,9 +390,12 @@ module pg_debug #(
     end
   end
 
-  // The command words are held by the TCK side while the request is up.
+  // the TCK side holds the command words while its request is up
   always @(posedge clk) begin
-    if (((state_reg == S_IDLE) || (state_reg == S_SETTLE)) && req_sync) begin
+    if (!rst_n) begin
+      addr_reg <= 32'd0;
+      data_reg <= 32'd0;
+    end else if (((state_reg == S_IDLE) || (state_reg == S_SETTLE)) && req_sync) begin
       addr_reg <= command_addr;
       data_reg <= command_data;
     end

@@ -589,4 +589,4 @@ Debug ports of ``pg_core``
 
 ``pg_core`` passes spaces 0 to 3 to ``pg_exec`` and answers space 4 from the front end. ``pg_exec`` has the port ``dbg_valid``, ``dbg_write``, ``dbg_space`` (2 bits, spaces 0 to 3), ``dbg_index``, ``dbg_wdata`` and ``dbg_rdata``, where ``dbg_rdata`` is registered and valid in the cycle after ``dbg_valid``, and a write takes effect at the edge that ends the ``dbg_valid`` cycle. It reads general registers through the control read port and accumulators through unit 0's accumulator read index, and writes through unit 0's write ports, which are idle while the core is halted.
 
-The debug module keeps the breakpoint registers and delivers commands to the cores. Its crossbar initiator is port ``2*NUM_CORES+1`` with the AXI ID 17. The two clock domains meet in a four-phase handshake whose request and acknowledge pass through ``pg_sync``, and whose command and result registers hold still while the other side samples them.
+The debug module keeps the breakpoint registers and delivers commands to the cores. Its crossbar initiator is port ``2*NUM_CORES+1`` with the AXI ID 17. The two clock domains meet in a four-phase handshake whose request and acknowledge pass through two-register synchronizers (``pg_sync`` on the ``clk`` side, ``pg_sync_async_reset`` on the TCK side, which ``jtag_trst_n`` resets asynchronously), and whose command and result registers hold still while the other side samples them.

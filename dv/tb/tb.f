@@ -19,3 +19,5 @@ dv/tb/tb_top.sv
 dv/checkers/pg_router_checker.sv
 dv/checkers/pg_irq_checker.sv
 dv/checkers/pg_selftest_start_checker.sv
+dv/checkers/pg_debug_checker.sv
+dv/checkers/pg_debug_tck_checker.sv

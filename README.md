@@ -9,10 +9,14 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
                           |                              |
               +-----------+-----------+            +-----+-----+
               | register block, repair|            |    TAP    |
-              | coordinator, host port|            +-----------+
-              +-----------+-----------+
-                          |
-   +----------------------+---------------------------------------+
+              | coordinator, host port|            | TCK side  |
+              +-----------+-----------+            +-----+-----+
+                          |                              | handshake
+                          |                        +-----+-----+
+                          |                        |   debug   |
+                          |                        +-----+-----+
+                          |                              |
+   +----------------------+------------------------------+--------+
    | crossbar, 128 bits, region firewall, address map, remap table|
    +-----+--------------+-----------------+--------------+--------+
          |              |                 |              |
@@ -43,7 +47,7 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - Repair coordinator: local phase on all cores in parallel (self-test, guard with key sequence, class check, load, rebinding), barrier with a time limit, election of a repair master, foreign repair of declined cores, task rebinding to a spare core or a swap partner, a progress watchdog with re-election, and release with each core's ENTRY written.
 - Region firewall in every crossbar initiator and on the host's register path, with repair privileges granted by the coordinator and refusals logged in FW_ADDR and FW_INFO.
 - Interrupt controller with 32 sources (the `irq_in` lines and nine cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core.
-- IEEE 1149.1 TAP with IDCODE and BYPASS.
+- IEEE 1149.1 TAP with IDCODE, BYPASS and a debug access register: halt, resume and single step of each core, four bundle-address breakpoints per core, register access of a halted core, and cluster memory access as a crossbar initiator, all across a four-phase handshake to the core clock (`doc/interface.rst`).
 
 Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix). The register header for software is `include/pg_regs.h`.
 

@@ -54,7 +54,7 @@ Ports
      - 32
      - sampled with ``boot_auto``: reset value of BOOT_TABLE
 
-Every input except ``irq_in`` and the JTAG pins is sampled on the rising edge of ``clk``. Every output except ``jtag_tdo`` comes from a register. Both AXI ports follow the AXI valid and ready rules: a valid signal never waits for its ready, and a payload holds while valid is high and ready low. The ready and response-ready outputs may be low for any number of cycles. In the current RTL the interrupt controller offers interrupts to the cores, but the cores do not take them yet.
+Every input except ``irq_in`` and the JTAG pins is sampled on the rising edge of ``clk``. Every output except ``jtag_tdo`` comes from a register. Both AXI ports follow the AXI valid and ready rules: a valid signal never waits for its ready, and a payload holds while valid is high and ready low. The ready and response-ready outputs may be low for any number of cycles.
 
 Cluster address map
 -------------------

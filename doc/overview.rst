@@ -7,7 +7,7 @@ Each core issues one bundle per cycle. A bundle holds one 32-bit operation per f
 
 Repair follows the hierarchical scheme of the thesis on hierarchical software-based repair of VLIW multicore systems (chapters 3 to 5) and the rebinding search of the paper "A Delay Estimation of Rescheduling Schemes for Static Scheduled Processor Architectures" (section 3.2). The steps the thesis runs as software on the cores are done here in hardware. Each core has a self-test unit that diagnoses its operators, read-port muxes and forwarding paths into a fault map, a fault-aware router in decode that reroutes or delays operations around the faults in the same cycle, a program rebinding engine that rewrites a program image so that the router has nothing left to do, and a descriptor-driven transfer controller. A cluster repair coordinator runs the local phase on all cores in parallel, elects a repair master and lets it repair or move the tasks of the cores that could not repair themselves.
 
-This specification describes the complete design. The current RTL contains everything but the debug module, and its cores do not yet take the interrupts that the interrupt controller offers. :doc:`interface` and :doc:`repair` mark these parts where they are specified, and :doc:`verification` lists the tests that wait for them.
+This specification describes the complete design, and the current RTL contains all of it. :doc:`verification` lists the tests that are not written yet.
 
 Cluster
 -------

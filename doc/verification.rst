@@ -374,7 +374,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``irq_precise``
      - interrupts around split bundles and delay slots, routing and priority
      -
-     - not written yet, the cores do not take interrupts yet
+     - not written yet
    * - ``jtag`` (``jtag_tap``)
      - IDCODE after ``jtag_trst_n`` and after five TMS cycles, Capture-IR, BYPASS, an unknown code, TDO low outside the shift states, TAP state kept across ``rst_n``
      -

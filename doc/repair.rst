@@ -82,7 +82,7 @@ The forwarding check uses the previous bundles as already rewritten (two, and th
 Basic-block entries
 ~~~~~~~~~~~~~~~~~~~
 
-The engine does not find basic blocks, so at a branch target or a loop body the bundles before it in address order may not be the ones executed before it. The program convention covers the operands: the first two bundles of a block read no register that the three bundles executed before the block write, so they need no forwarding path from outside the block, whatever came before. The multi-cycle rule at the first bundle of a block is not covered by the convention. For a loop body, which the engine recognises as the bundle three after a LOOP or LOOPR, it takes the conservative case: both load-store units count as having issued a load in the previous cycle, so no operation that writes a general register other than by a load is moved onto them. Two cases are left to the router, which may then add a wait counted in FALLBACK_UNMARKED: the first bundle at a branch target, where the engine applies condition 4 against the bundle before it in address order, and a load in the last bundle before a block that the third bundle of the block reads on the write-back path.
+The engine does not find basic blocks, so at a branch target or a loop body the bundles before it in address order may not be the ones executed before it. The program convention covers the operands: the first two bundles of a block read no register that the three bundles executed before the block write, so they need no forwarding path from outside the block, whatever came before. The convention does not cover the multi-cycle rule at the first bundle of a block, nor a load in the last bundle before a block whose result the third bundle of the block reads on the write-back path. For a loop body, which the engine recognises as the bundle three after a LOOP or LOOPR, it takes the conservative case in both. At the first bundle of the body, both load-store units count as having issued a load in the previous cycle, so no operation that writes a general register other than by a load is moved onto them. At the third bundle of the body, any register operand may be the result of a load that the loop end issued three cycles before on either load-store unit, so every operand read there also needs the write-back paths of both load-store units into that operand of the unit, whether the operation stays or moves. At a branch target the engine takes the bundles before it in address order, and the router may then add a wait counted in FALLBACK_UNMARKED.
 
 Every output bundle is a permutation of its input, with every operation present once on a unit that can execute it. The engine is skipped during boot when the target core's fault map is empty. A 1024-bundle image must take under 16,000 cycles at the default build. The cycles of the last run are reported in ENGINE_CYCLES and the marked bundles in ENGINE_MARKED.
 

@@ -275,11 +275,19 @@ def can_run(o, unit, needs, fmap, unit_ops, num_units):
 def rebind_bundle(words, history, num_units, num_regs, unit_ops, fmap):
     """Returns the output words, the mark and the history entry of one bundle."""
     ops, illegal = decode_bundle(words, num_units, num_regs, unit_ops)
-    wait, dist = interlock_wait(ops, history, num_units)
+    wait, dist = interlock_wait(ops, history[:4], num_units)
     entry_loop = len(history) >= 3 and history[2].loop
+    third_loop = len(history) >= 5 and history[4].loop
     if illegal:
         return list(words), 0, HistoryEntry([None] * num_units, wait + 1, False)
     needs = [[needed_paths(o.reads[k], history, dist) for k in range(2)] for o in ops]
+    # the loop end, which the third bundle of a loop body may follow at distance three,
+    # is not in the history, so a load there is assumed on both load-store units
+    if third_loop:
+        for slot, o in enumerate(ops):
+            for k in range(2):
+                if o.reads[k] is not None:
+                    needs[slot][k] |= {(u, 1) for u in range(num_units - 2, num_units)}
     blocked = set()
     for u in range(num_units - 2, num_units):
         if entry_loop:
@@ -361,5 +369,5 @@ def rebind_image(image, num_units, num_regs, unit_ops, fmap):
     for words in image:
         out, mark, entry = rebind_bundle(words, history, num_units, num_regs, unit_ops, fmap)
         result.append((out, mark))
-        history = [entry] + history[:3]
+        history = [entry] + history[:4]
     return result

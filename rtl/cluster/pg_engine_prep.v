@@ -128,7 +128,7 @@ module pg_engine_prep #(
   reg [DEPTH*NU-1:0] history_pred_write_valid_reg;
   reg [DEPTH*NU*PW-1:0] history_pred_write_index_reg;
   reg [DEPTH*DIST_W-1:0] history_gap_reg;
-  reg [MATCH_DEPTH-1:0] history_loop_reg;
+  reg [MATCH_DEPTH+1:0] history_loop_reg;
 
   // match stage
   reg [MATCH_W-1:0] match_reg;
@@ -139,7 +139,7 @@ module pg_engine_prep #(
   reg [DEPTH-1:0] jump_load_reg;
   reg [1:0] control_pred_reg;
   reg multicycle_reg;
-  reg entry_reg;
+  reg [1:0] entry_reg;
   reg [DEPTH*DIST_W-1:0] distance_reg;
 
   // need stage
@@ -291,7 +291,7 @@ module pg_engine_prep #(
       jump_load_reg <= jump_load_next;
       control_pred_reg <= control_pred_next;
       multicycle_reg <= multicycle_next;
-      entry_reg <= history_loop_reg[2];
+      entry_reg <= {history_loop_reg[4], history_loop_reg[2]};
       distance_reg <= distance_next;
     end
   end
@@ -388,10 +388,25 @@ module pg_engine_prep #(
       end
     end
 
+    // the loop end may have loaded any register three cycles before the third bundle of the body,
+    // so every operand read there needs the write-back paths of both load-store units
+    if (entry_reg[1]) begin
+      for (o = 0; o < NU; o = o + 1) begin
+        for (p = FIRST_LS; p < NU; p = p + 1) begin
+          if (read_a_valid_reg[o]) begin
+            need_next[(2*o+`PG_OPERAND_A)*NEED_W+2*p+`PG_PATH_WRITEBACK] = 1'b1;
+          end
+          if (read_b_valid_reg[o]) begin
+            need_next[(2*o+`PG_OPERAND_B)*NEED_W+2*p+`PG_PATH_WRITEBACK] = 1'b1;
+          end
+        end
+      end
+    end
+
     // a loop body may follow its last bundle, so both load-store units count as busy there
     for (p = 0; p < NU; p = p + 1) begin
       ls_block_next[p] = (p >= FIRST_LS) &&
-                         (entry_reg || ((wait_cycles == 3'd0) && history_load_reg[p]));
+                         (entry_reg[0] || ((wait_cycles == 3'd0) && history_load_reg[p]));
     end
   end
 
@@ -489,7 +504,7 @@ module pg_engine_prep #(
       history_load_reg <= {DEPTH * NU{1'b0}};
       history_pred_write_valid_reg <= {DEPTH * NU{1'b0}};
       history_gap_reg <= {DEPTH{3'd1}};
-      history_loop_reg <= {MATCH_DEPTH{1'b0}};
+      history_loop_reg <= {(MATCH_DEPTH + 2) {1'b0}};
     end else if (history_push) begin
       history_dest_valid_reg <= {history_dest_valid_reg[(DEPTH-1)*NU-1:0], push_dest_valid};
       history_load_reg <= {history_load_reg[(DEPTH-1)*NU-1:0], push_load & push_dest_valid};
@@ -497,7 +512,7 @@ module pg_engine_prep #(
         history_pred_write_valid_reg[(DEPTH-1)*NU-1:0], push_pred_write_valid
       };
       history_gap_reg <= {history_gap_reg[(DEPTH-1)*DIST_W-1:0], gap_reg};
-      history_loop_reg <= {history_loop_reg[MATCH_DEPTH-2:0], loop_setup_reg && !illegal_reg};
+      history_loop_reg <= {history_loop_reg[MATCH_DEPTH:0], loop_setup_reg && !illegal_reg};
     end
   end
 

@@ -360,24 +360,36 @@ package engine_ref_pkg;
     return 1;
   endfunction
 
+  // at a loop body's third bundle the loop end may have loaded any operand three cycles before,
+  // on either load-store unit, so its write-back paths into the operand must be healthy
+  function automatic bit loop_end_paths_healthy(op_t o, int unit, config_t cfg, fmap_t fmap);
+    for (int p = 0; p < cfg.unit_count; p++) begin
+      if (!load_store_unit(cfg, p)) continue;
+      if (o.read_a && fmap.path[unit][2*p+1]) return 0;
+      if (o.read_b && fmap.path[unit][16+2*p+1]) return 0;
+    end
+    return 1;
+  endfunction
+
   // an operation on unit at the given issue cycle, moved or on its own slot; at a loop body's
   // first bundle (loop_entry) a moved register write is kept off the load-store units
   function automatic bit can_run(op_t o, int unit, bit moved, int when, bit loop_entry,
-                                 history_list_t hist, config_t cfg, fmap_t fmap);
+                                 bit loop_third, history_list_t hist, config_t cfg, fmap_t fmap);
     if (!static_capable(o, unit, cfg, fmap)) return 0;
     if (o.nop) return 1;
     if (!paths_healthy(o, unit, when, hist, cfg, fmap)) return 0;
+    if (loop_third && !loop_end_paths_healthy(o, unit, cfg, fmap)) return 0;
     if (moved && write_port_conflict(o, unit, when, hist, cfg)) return 0;
     if (moved && loop_entry && load_store_unit(cfg, unit) && o.write_gpr && !o.load) return 0;
     return 1;
   endfunction
 
   // the issue cycle of a bundle as it was read, which moves do not change
-  function automatic bit every_operation_stays(bundle_t b, history_list_t hist, config_t cfg,
-                                               fmap_t fmap);
+  function automatic bit every_operation_stays(bundle_t b, bit loop_third, history_list_t hist,
+                                               config_t cfg, fmap_t fmap);
     int when = issue_time(b, hist, cfg);
     for (int u = 0; u < cfg.unit_count; u++)
-    if (!can_run(decode(b[u], cfg), u, 0, when, 0, hist, cfg, fmap)) return 0;
+    if (!can_run(decode(b[u], cfg), u, 0, when, 0, loop_third, hist, cfg, fmap)) return 0;
     return 1;
   endfunction
 
@@ -408,8 +420,8 @@ package engine_ref_pkg;
     return 0;
   endfunction
 
-  function automatic bit permutation_exists(bundle_t b, bit loop_entry, history_list_t hist,
-                                            config_t cfg, fmap_t fmap);
+  function automatic bit permutation_exists(bundle_t b, bit loop_entry, bit loop_third,
+                                            history_list_t hist, config_t cfg, fmap_t fmap);
     bit [MaxUnits-1:0][MaxUnits-1:0] ok;
     bit [MaxUnits-1:0] taken;
     int target[MaxUnits];
@@ -420,13 +432,13 @@ package engine_ref_pkg;
     for (int s = 0; s < cfg.unit_count; s++) begin
       op_t o = decode(b[s], cfg);
       for (int v = 0; v < cfg.unit_count; v++)
-      ok[s][v] = can_run(o, v, v != s, when, loop_entry, hist, cfg, fmap);
+      ok[s][v] = can_run(o, v, v != s, when, loop_entry, loop_third, hist, cfg, fmap);
     end
     return assign_from(0, b, taken, target, ok, cfg);
   endfunction
 
   // what an engine output breaks, or an empty string
-  function automatic string output_fault(bundle_t in_bundle, bundle_t out_bundle,
+  function automatic string output_fault(bundle_t in_bundle, bundle_t out_bundle, bit loop_third,
                                          history_list_t hist, config_t cfg, fmap_t fmap);
     int source[MaxUnits];
     bit [MaxUnits-1:0] used;
@@ -450,6 +462,8 @@ package engine_ref_pkg;
         return $sformatf("slot %0d (from %0d) lacks operator, mux or slot class", v, source[v]);
       if (!o.nop && !paths_healthy(o, v, when, hist, cfg, fmap))
         return $sformatf("slot %0d (from %0d) needs a faulty forwarding path", v, source[v]);
+      if (!o.nop && loop_third && !loop_end_paths_healthy(o, v, cfg, fmap))
+        return $sformatf("slot %0d (from %0d) needs a faulty loop-end path", v, source[v]);
       if (!o.nop && moved && write_port_conflict(o, v, when, hist, cfg))
         return $sformatf("slot %0d (from %0d) writes a register behind a load", v, source[v]);
     end

@@ -664,6 +664,16 @@ module engine_unit_tb;
                           image_in[b-3][0][28:26] == `PG_CTRL_LOOPR);
   endfunction
 
+  // the third bundle of a loop body, five after a legal loop set-up
+  function automatic bit loop_third(int b);
+    logic [31:0] setup;
+    bit loop_op;
+    if (b < 5 || !bundle_legal(image_in[b-5], cfg)) return 0;
+    setup   = image_in[b-5][0];
+    loop_op = (setup[28:26] == `PG_CTRL_LOOP) || (setup[28:26] == `PG_CTRL_LOOPR);
+    return decode(setup, cfg).ctrl && loop_op;
+  endfunction
+
   // every bundle of the image against the rules, with the engine's own output as history
   task automatic check_image(string label, bit multiple);
     history_list_t hist;
@@ -691,11 +701,11 @@ module engine_unit_tb;
         end
         uncertain = History + 1;
       end else begin
-        bit stays = every_operation_stays(in_bundle, hist, cfg, fmap);
+        bit stays = every_operation_stays(in_bundle, loop_third(b), hist, cfg, fmap);
         bit exists = 1;
         if (!certain) uncertain_bundles++;
         if (certain && !stays)
-          exists = permutation_exists(in_bundle, loop_entry(b), hist, cfg, fmap);
+          exists = permutation_exists(in_bundle, loop_entry(b), loop_third(b), hist, cfg, fmap);
         if (certain && !stays) begin
           if (multiple) begin
             multi_needed++;
@@ -722,8 +732,8 @@ module engine_unit_tb;
           end
         end else begin
           string fault;
-          if (certain) fault = output_fault(in_bundle, out_bundle, hist, cfg, fmap);
-          else fault = output_fault(in_bundle, out_bundle, empty, cfg, fmap);
+          if (certain) fault = output_fault(in_bundle, out_bundle, loop_third(b), hist, cfg, fmap);
+          else fault = output_fault(in_bundle, out_bundle, loop_third(b), empty, cfg, fmap);
           if (fault == "" && certain && stays && out_bundle != in_bundle)
             fault = "changed, but every operation can stay";
           if (fault != "") begin
@@ -963,6 +973,28 @@ module engine_unit_tb;
     expect_bundle("accumulate with no healthy multiplier", 2, image_in[2], 1);
   endtask
 
+  // a write-back path of the last load-store unit into operand A of unit 0 is faulty: the third
+  // bundle of the loop body moves its reader off unit 0, the fourth keeps it
+  task automatic case_loop_third();
+    fmap_t f = '0;
+    bundle_t expected;
+    logic [31:0] reader = slot_word(1, `PG_ALU_RR, 0, 0, 12, 4, 5, `PG_FN_ADD);
+    int took;
+    directed_image(0, 7);
+    image_in[0][0] = {3'd5, `PG_CTRL_LOOP, 1'b0, 3'd0, 1'b0, 5'd0, 6'd4, 10'd4};
+    image_in[5][0] = reader;
+    image_in[6][0] = reader;
+    f.path[0][16*`PG_OPERAND_A+2*(NUM_UNITS-1)+`PG_PATH_WRITEBACK] = 1;
+    fmap = mask_fmap(f);
+    set_bus(100, 100, 5, 5);
+    run_engine("loop third bundle", took);
+    if (!engine_alive) return;
+    check_image("loop third bundle", 0);
+    expected = '0;
+    expected[1] = reader;
+    expect_bundle("third bundle of a loop body", 5, expected, 0);
+    expect_bundle("fourth bundle of a loop body", 6, image_in[6], 0);
+  endtask
 
   int seed = 1;
   int single_runs = 24;
@@ -1082,6 +1114,7 @@ module engine_unit_tb;
     if (engine_alive && NUM_UNITS >= 4) case_rotation_path();
     if (engine_alive) case_store_pair();
     if (engine_alive) case_unfixable();
+    if (engine_alive) case_loop_third();
     for (int n = 0; n < single_runs && engine_alive; n++) random_run(n, 0);
     for (int n = 0; n < multi_runs && engine_alive; n++) random_run(n, 1);
     if (engine_alive) case_bus_error();

@@ -996,6 +996,34 @@ module engine_unit_tb;
     expect_bundle("fourth bundle of a loop body", 6, image_in[6], 0);
   endtask
 
+  // shifter of unit 0 faulty in the default mix: after a bundle with two loads the last unit, the
+  // only free shifter, cannot take a register write, so the two-shift bundle is marked; without
+  // the loads before it the same bundle moves its shift to the last unit
+  task automatic case_write_port();
+    fmap_t f = '0;
+    bundle_t expected;
+    logic [31:0] first_shift = slot_word(2, `PG_SHIFT_RI, 0, 0, 20, 1, 3 << 1, `PG_SFN_SHL);
+    logic [31:0] second_shift = slot_word(2, `PG_SHIFT_RI, 0, 0, 21, 3, 5 << 1, `PG_SFN_SHL);
+    int took;
+    directed_image(0, 3);
+    image_in[0][NUM_UNITS-2] = load_word(8, 2);
+    image_in[0][NUM_UNITS-1] = load_word(9, 2);
+    image_in[1][0] = first_shift;
+    image_in[1][2] = second_shift;
+    image_in[2] = image_in[1];
+    f.op[`PG_OPS_SHIFT] = 1;
+    fmap = mask_fmap(f);
+    set_bus(100, 100, 5, 5);
+    run_engine("write port after two loads", took);
+    if (!engine_alive) return;
+    check_image("write port after two loads", 0);
+    expect_bundle("two shifts after two loads", 1, image_in[1], 1);
+    expected = image_in[2];
+    expected[0] = '0;
+    expected[NUM_UNITS-1] = first_shift;
+    expect_bundle("two shifts after no load", 2, expected, 0);
+  endtask
+
   int seed = 1;
   int single_runs = 24;
   int multi_runs = 12;
@@ -1115,6 +1143,7 @@ module engine_unit_tb;
     if (engine_alive) case_store_pair();
     if (engine_alive) case_unfixable();
     if (engine_alive) case_loop_third();
+    if (engine_alive && NUM_UNITS >= 5) case_write_port();
     for (int n = 0; n < single_runs && engine_alive; n++) random_run(n, 0);
     for (int n = 0; n < multi_runs && engine_alive; n++) random_run(n, 1);
     if (engine_alive) case_bus_error();

@@ -110,14 +110,14 @@ Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cy
 | FFT, 32 radix-2 butterflies | 8 bundles, 42 of 48, load-store units | 149 | 180 (+20.8%, shifter of unit 0 or 2) | 214 (+43.6%, ALU of unit 1) | missed for two shifter faults |
 | 2-D DCT, four 8x8 blocks | 22 bundles, 126 of 132, issue slots (twice) | 760 | 825 (+8.6%, ALU of unit 5) | 1,400 (+84.2%, MAC of unit 0 or 1) | met |
 
-The FIR misses come from its read-out bundles, which hold five MAC-class operations, one more than four healthy MAC units can take. The FFT misses come from a bundle that needs both shifters of units 0 and 2 while unit 5, the third shifter, has just issued a load.
+Both misses come from bundles that no permutation can place, whatever the placement of the bundle before them, so the engine marks them and the router issues each in two cycles. In the 16-tap FIR, four read-out bundles of the 16-bundle body hold five MAC-class operations, one more than the four healthy MAC units can take. In the FFT, two bundles of the 8-bundle body hold two shifts. With the shifter of unit 0 or 2 faulty, the second shift can only go to unit 5, which the multi-cycle rule keeps from writing a register in the cycle after a load, and the bundle before holds two loads, so one of them is always on unit 5. The 32-tap FIR has the same four split bundles in a body twice as long.
 
 ## Known issues
 
 | item | reason |
 |---|---|
 | self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
-| kernel performance | the 16-tap FIR and the FFT miss the 15% target after engine repair (table above) |
+| kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
 | mutants of the front end and the self-test | out of CI in this state: the equivalence proof of M25 on the decode stage with the router no longer finishes, and M61 and M62 (forward selects and operand-use flags of test-mode packets that no observation depends on) survive their tests and wait for a proof. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run takes 26 minutes on 8 cores against the aim of ten, mostly the boots with self-test at the maximal build and the mutant runs |
 | walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
@@ -126,7 +126,7 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | self-test start | the self-test unit accepts a start while its core runs, and no assertion checks the halted rule |
-| engine at basic-block entries | loop bodies are rebound for the conservative case, but branch targets and a load read at distance three by the third bundle of a block are left to the router |
+| engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
 | testbench under Verilator | the build of the top-level testbench with the fault plant did not finish within 25 minutes, so `make test-verilator` is not run, and line and branch coverage is not measured |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |

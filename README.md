@@ -97,7 +97,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +265 ps, 94,478 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +335, IF2 +404, ID +444, RR +982, EX1 +272, EX2 +265, load-store unit +347 ps | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +217 ps (EX2 of core 0, forwarding select into the predicate file), 599,160 cells of which 48 RAM macros, no unit negative | no negative slack | `make synth` |
-| one engine, 6 and 8 units, slow corner, 2.5 ns | +948 ps, 17,222 cells; +647 ps, 25,297 cells | no negative slack | `make synth-engine` |
+| one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
 The timing figures are from synthesis with ideal clocks and no wires. Place and route has not been run.
 

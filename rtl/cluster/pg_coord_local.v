@@ -281,6 +281,12 @@ module pg_coord_local #(
             state_next = L_IDLE;
           end
         end
+        L_HALTED: begin
+          // the debug module resumes or steps a halted core without the coordinator
+          if (core_running) begin
+            state_next = L_RUNNING;
+          end
+        end
         L_RUNNING: begin
           if (halted_now) begin
             state_next = (exception_seen_reg && (core_cause == `PG_CAUSE_UNREPAIR)) ? L_EXCEPTION : L_HALTED;

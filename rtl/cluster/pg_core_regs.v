@@ -54,6 +54,7 @@ module pg_core_regs #(
   reg  [           `PG_PC_W-1:0] entry_reg      [0:NUM_CORES-1];
   reg  [           `PG_PC_W-1:0] vbase_reg      [0:NUM_CORES-1];
   reg  [                    1:0] ecc_status_reg [0:NUM_CORES-1];
+  reg  [                    1:0] run_flags_reg  [0:NUM_CORES-1];
   reg  [             WORD_W-1:0] descriptor_reg [0:NUM_CORES-1];
   reg  [          NUM_CORES-1:0] xfer_start_reg;
 
@@ -94,6 +95,16 @@ module pg_core_regs #(
     end
 
     for (gk = 0; gk < NUM_CORES; gk = gk + 1) begin : g_core
+      // the coordinator registers its state code from the same flags, so STATE delays them
+      // by one cycle to change all its fields at once
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          run_flags_reg[gk] <= 2'b00;
+        end else begin
+          run_flags_reg[gk] <= {core_halted[gk], core_running[gk]};
+        end
+      end
+
       localparam [BEAT_W-1:0] CORE_BEAT = 12'h040 + 4 * gk;
       localparam [BEAT_W-1:0] CORE_ECC_BEAT = 12'h043 + 4 * gk;
       localparam [BEAT_W-1:0] XFER_BEAT = 12'h080 + 2 * gk;
@@ -113,7 +124,7 @@ module pg_core_regs #(
         {22'd0, core_epc[`PG_PC_W*gk+:`PG_PC_W]},
         {22'd0, vbase_reg[gk]},
         {22'd0, entry_reg[gk]},
-        {26'd0, core_halted[gk], core_running[gk], core_state[`PG_STATE_W*gk+:`PG_STATE_W]},
+        {26'd0, run_flags_reg[gk], core_state[`PG_STATE_W*gk+:`PG_STATE_W]},
         32'd0
       };
 

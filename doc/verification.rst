@@ -91,10 +91,12 @@ Testbench
 
 * An AXI4 memory with configurable backpressure and latency on every channel, read data reordering and interleaving across IDs, and SLVERR or DECERR on chosen address ranges, also once only.
 * A host on AXI4-Lite.
-* A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
+* A JTAG probe (``dv/tb/pg_jtag_probe.sv``). In the ``jtag_openocd`` run the probe's pins follow OpenOCD instead, through a remote_bitbang server written in C and called over DPI-C (``dv/tb/pg_remote_bitbang.c``). The server listens on 127.0.0.1 at the port of ``+JTAG_PORT`` (0, the default, takes any free port) and never waits for OpenOCD. Each write or reset command is held for half a TCK period of 10 ns, and while no command waits the simulation advances in steps of the same length, so the ``clk`` domain keeps running between commands. A read command answers ``jtag_tdo`` as it stands before the rising edge. The system reset of the protocol has no pin in the testbench and is only reported.
 * A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
 * Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers and the FIFOs (``dv/checkers``).
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
+
+``make test-jtag_openocd-CONFIG`` starts the simulation and then OpenOCD with ``dv/tests/cases/jtag_openocd.cfg``, once the testbench has opened its socket and written a settings file with the port, the core, the register, the BYPASS pattern and the memory address and word. OpenOCD prints every result as a line that starts with ``pg``. After OpenOCD's quit command the testbench checks the memory model and the core states through the host and writes the lines it expects, with IDCODE from :doc:`interface`, the register value from the model and the memory word as the memory model holds it. The run passes only when the simulation and OpenOCD both exit 0 and the two sets of lines are equal, and a run where OpenOCD is not installed fails. ``.ci/run`` installs OpenOCD when it is missing.
 
 At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.
 
@@ -376,9 +378,9 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - passes at the four builds
    * - ``jtag_openocd``
-     - OpenOCD over remote_bitbang reads IDCODE
+     - OpenOCD over remote_bitbang declares the TAP with its expected IDCODE, reads IDCODE, shifts a pattern through BYPASS, halts core 0 while every core runs an endless loop, polls until STATUS is not BUSY and HALTED shows core 0, reads a general register, and writes and reads back a word of external memory. The run fails on a differing or missing line, a time-out, or OpenOCD absent
      -
-     - not written yet, the socket is not written
+     - known failure at the four builds: IDCODE and BYPASS pass, and the DEBUG commands have no effect, because the debug module is not built
    * - ``jtag_reset_debug_access``
      - TAP reset during a backpressured debug memory read, then a register read
      - DR-15

@@ -23,7 +23,7 @@ DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NU
 # runs: directed tests on seed 1, random programs on several seeds, and the design-review
 # cases of dv/tests/review_tests.txt (test, configurations, finding) on the configurations listed there
 DV_TESTS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch bank ecc multicore \
-  axi_err host jtag reset boot_cycles
+  axi_err host jtag jtag_openocd reset boot_cycles
 DV_RANDOM_SEEDS := 1 2 3
 # random programs under random repairable fault sets: odd seeds reroute and split, even seeds delay only
 DV_FAULT_SEEDS := 1 2 3 4
@@ -40,7 +40,7 @@ dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),$(if $(filter f
 dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1))
 dv_results = $(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
 
-DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \
+DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
 
 .PHONY: test test-verilator dv-force
@@ -53,6 +53,17 @@ $(DV_BUILD)/sim/%.result: dv-force
 	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster)) \
 	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
 	@echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
+
+# jtag_openocd runs the simulation with OpenOCD beside it (dv/tb/pg_openocd_run.sh); the
+# more specific pattern takes these results from the rule above
+DV_OPENOCD_SCRIPT := dv/tests/cases/jtag_openocd.cfg
+
+$(DV_BUILD)/sim/%/jtag_openocd.result: dv-force
+	@mkdir -p $(@D)
+	@if timeout $(DV_TIMEOUT) dv/tb/pg_openocd_run.sh $(basename $@).log $(DV_OPENOCD_SCRIPT) \
+	  $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),1,$(call dv_plusargs,jtag_openocd,$*)); \
+	  then echo pass > $@; else echo fail > $@; fi
+	@echo "jtag_openocd $*: $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
 
 # Verilator runs the same tests, one build per configuration
 DV_VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique

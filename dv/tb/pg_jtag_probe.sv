@@ -114,6 +114,79 @@ module pg_jtag_probe #(
     end
   endtask
 
+  // remote_bitbang server in C
+  import "DPI-C" function int pg_rbb_listen(input int port, input string settings_path, input string settings_text);
+  import "DPI-C" function int pg_rbb_poll();
+  import "DPI-C" function int pg_rbb_send(input int value);
+  import "DPI-C" function int pg_rbb_idle_ms();
+  import "DPI-C" function void pg_rbb_close();
+
+  localparam int RBB_NONE = -1;
+  localparam int RBB_CLOSED = -2;
+
+  // the pins follow OpenOCD's remote_bitbang commands instead of the tasks above. Every
+  // write and reset is held for half a TCK period, and while no command waits the
+  // simulation runs on in steps of the same length, so the clk domain never stalls
+  task automatic serve_remote(input int port, input string settings_path, input string settings_text,
+                              input int idle_limit_ms, output bit quit_seen);
+    int command;
+    int bound;
+    bit [1:0] reset_code;
+    bit srst_reported;
+    quit_seen = 0;
+    srst_reported = 0;
+    bound = pg_rbb_listen(port, settings_path, settings_text);
+    if (bound < 0) begin
+      fail($sformatf("remote_bitbang: cannot listen on port %0d", port));
+      return;
+    end
+    note($sformatf("remote_bitbang: listening on port %0d", bound));
+
+    forever begin
+      command = pg_rbb_poll();
+      if (command == RBB_NONE) begin
+        if (pg_rbb_idle_ms() > idle_limit_ms) begin
+          fail($sformatf("remote_bitbang: no command for %0d ms", idle_limit_ms));
+          break;
+        end
+        #(TCK_HALF);
+      end else if (command == RBB_CLOSED) begin
+        fail("remote_bitbang: connection closed without a quit command");
+        break;
+      end else if (command >= "0" && command <= "7") begin
+        jtag_tck = command[2];
+        jtag_tms = command[1];
+        jtag_tdi = command[0];
+        #(TCK_HALF);
+      end else if (command >= "r" && command <= "u") begin
+        // r, s, t, u: bit 1 of the offset is TRST, bit 0 SRST, both asserted high
+        reset_code = command - "r";
+        jtag_trst_n = !reset_code[1];
+        if (reset_code[0] && !srst_reported) begin
+          note("remote_bitbang: system reset requested, the testbench has none to drive");
+          srst_reported = 1;
+        end
+        #(TCK_HALF);
+      end else if (command == "R") begin
+        if ($isunknown(jtag_tdo) && !unknown_reported) begin
+          fail("jtag: tdo unknown at a remote read");
+          unknown_reported = 1;
+        end
+        if (pg_rbb_send(jtag_tdo === 1'b1) != 0) begin
+          fail("remote_bitbang: read answer not sent");
+          break;
+        end
+      end else if (command == "Q") begin
+        quit_seen = 1;
+        break;
+      end else if (command != "B" && command != "b") begin
+        fail($sformatf("remote_bitbang: unknown command 0x%02h", command));
+        break;
+      end
+    end
+    pg_rbb_close();
+  endtask
+
   // tdo changes on the falling edge only
   always @(posedge jtag_tck) begin
     tdo_at_rise = jtag_tdo;

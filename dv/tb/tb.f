@@ -16,3 +16,4 @@ dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
 dv/tb/tb_top.sv
 dv/checkers/pg_router_checker.sv
+dv/tb/pg_remote_bitbang.c

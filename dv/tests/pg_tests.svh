@@ -13,6 +13,7 @@
   `include "test_axi_err.svh"
   `include "test_host.svh"
   `include "test_jtag.svh"
+  `include "test_jtag_openocd.svh"
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
@@ -61,6 +62,7 @@
   `PG_TEST(axi_err)
   `PG_TEST(host)
   `PG_TEST(jtag)
+  `PG_TEST(jtag_openocd)
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)

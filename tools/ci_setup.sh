@@ -5,7 +5,7 @@ set -euo pipefail
 # commands that come with the machine and have no package here
 machine_tools="gatesyn poppy verilator slang"
 # commands installed from Debian's packages when missing, as command:package
-apt_tools="make:make python3:python3 awk:gawk timeout:coreutils"
+apt_tools="make:make python3:python3 awk:gawk timeout:coreutils openocd:openocd"
 
 missing=""
 for tool in $machine_tools; do

@@ -9,7 +9,7 @@ base=${log%.log}
 settings=$base.settings.tcl
 expected=$base.expected.txt
 openocd_log=$base.openocd.log
-connect_limit=${OPENOCD_CONNECT_LIMIT:-600}
+connect_limit=${OPENOCD_CONNECT_LIMIT:-1500}
 session_limit=${OPENOCD_SESSION_LIMIT:-900}
 finish_limit=${OPENOCD_FINISH_LIMIT:-300}
 

@@ -23,10 +23,12 @@ DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NU
 # runs: directed tests on seed 1, random programs on several seeds, and the design-review
 # cases of dv/tests/review_tests.txt (test, configurations, finding) on the configurations listed there
 DV_TESTS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch bank ecc multicore \
-  axi_err host jtag jtag_openocd reset boot_cycles
+  axi_err host jtag reset boot_cycles
 DV_RANDOM_SEEDS := 1 2 3
 # random programs under random repairable fault sets: odd seeds reroute and split, even seeds delay only
 DV_FAULT_SEEDS := 1 2 3 4
+# OpenOCD drives the TAP in this run, started beside the simulation by its own rule below
+DV_TESTS += jtag_openocd
 DV_REVIEW_LIST := dv/tests/review_tests.txt
 dv_review_runs = $(shell awk '!/^\#/ { for (i = 2; i < NF; i++) if ($$i == "$(1)") print $$1 }' $(DV_REVIEW_LIST))
 DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS)) $(addprefix fault_random,$(DV_FAULT_SEEDS))

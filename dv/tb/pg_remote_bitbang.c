@@ -31,9 +31,8 @@ static int set_nonblocking(int fd) {
   return fcntl(fd, F_SETFL, flags | O_NONBLOCK);
 }
 
-// binds 127.0.0.1:port (0 takes any free port), then writes the settings text and the
-// port to settings_path under a temporary name and renames it, so that a reader never
-// sees half a file; returns the port or -1
+// port 0 takes any free port. The settings file is written under another name and then
+// renamed, so that the run script never reads half of it
 int pg_rbb_listen(int port, const char *settings_path, const char *settings_text) {
   struct sockaddr_in address;
   socklen_t length = sizeof(address);
@@ -75,8 +74,7 @@ int pg_rbb_listen(int port, const char *settings_path, const char *settings_text
   return port;
 }
 
-// next command character, PG_RBB_NONE when none has arrived, PG_RBB_CLOSED once the
-// peer has gone; never waits
+// never waits for a command
 int pg_rbb_poll(void) {
   ssize_t received;
   int one = 1;
@@ -102,7 +100,7 @@ int pg_rbb_poll(void) {
   return PG_RBB_CLOSED;
 }
 
-// answers a read request with '0' or '1'; returns 0 when sent
+// answer to a read request
 int pg_rbb_send(int value) {
   char answer = value ? '1' : '0';
   while (client_fd >= 0) {
@@ -113,7 +111,7 @@ int pg_rbb_send(int value) {
   return -1;
 }
 
-// wall-clock milliseconds since the socket opened or the last command arrived
+// wall-clock time since the socket opened or the last command arrived
 int pg_rbb_idle_ms(void) {
   struct timespec now;
   clock_gettime(CLOCK_MONOTONIC, &now);

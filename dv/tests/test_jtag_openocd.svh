@@ -22,10 +22,7 @@
     return prog;
   endfunction
 
-  // OpenOCD declares the TAP, reads IDCODE, halts core 0 through DEBUG, reads r7 and writes
-  // and reads back one word of external memory. The run target starts OpenOCD once the
-  // settings file exists, and compares OpenOCD's printed lines with the expected file that
-  // this test writes from the model and the memory model
+  // OpenOCD's lines are compared by the run script with the expected lines written at the end
   task automatic test_jtag_openocd();
     string settings_path;
     string expected_path;

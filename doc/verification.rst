@@ -378,7 +378,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - passes at the four builds
    * - ``jtag_openocd``
-     - OpenOCD over remote_bitbang declares the TAP with its expected IDCODE, reads IDCODE, shifts a pattern through BYPASS, halts core 0 while every core runs an endless loop, polls until STATUS is not BUSY and HALTED shows core 0, reads a general register, and writes and reads back a word of external memory. The run fails on a differing or missing line, a time-out, or OpenOCD absent
+     - OpenOCD over remote_bitbang declares the TAP with its expected IDCODE, reads IDCODE, shifts a pattern through BYPASS, halts core 0 while cores 0 and 1 run endless loops and the others have halted, polls until STATUS is not BUSY and HALTED shows core 0, writes a word of external memory and reads it back, and reads a general register of core 0. The run fails on a differing or missing line, a time-out, or OpenOCD absent
      -
      - known failure at the four builds: IDCODE and BYPASS pass, and the DEBUG commands have no effect, because the debug module is not built
    * - ``jtag_reset_debug_access``

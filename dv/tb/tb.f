@@ -11,9 +11,9 @@ dv/tests/cases/pg_kernel_pkg.sv
 dv/tb/pg_axi_mem.sv
 dv/tb/pg_axil_host.sv
 dv/tb/pg_jtag_probe.sv
+dv/tb/pg_remote_bitbang.c
 dv/tb/pg_retire_monitor.sv
 dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
 dv/tb/tb_top.sv
 dv/checkers/pg_router_checker.sv
-dv/tb/pg_remote_bitbang.c

@@ -13,10 +13,10 @@
   `include "test_axi_err.svh"
   `include "test_host.svh"
   `include "test_jtag.svh"
-  `include "test_jtag_openocd.svh"
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
+  `include "test_jtag_openocd.svh"
   `include "test_review.svh"
   `include "test_mutant_regs.svh"
   `include "test_fault_common.svh"
@@ -62,10 +62,10 @@
   `PG_TEST(axi_err)
   `PG_TEST(host)
   `PG_TEST(jtag)
-  `PG_TEST(jtag_openocd)
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)
+  `PG_TEST(jtag_openocd)
   `PG_TEST(r2_merge_ext)
   `PG_TEST(r2_pred_forward)
   `PG_TEST(r2_default_mix)

@@ -1,4 +1,3 @@
-  localparam bit [3:0] IR_DEBUG = 4'b1000;
   localparam int OPENOCD_REG = 7;
   localparam bit [31:0] OPENOCD_MEM_ADDR = SCRATCH_AREA + 32'h0000_0800;
   localparam int OPENOCD_IDLE_LIMIT_MS = 120000;
@@ -112,8 +111,8 @@
     $fdisplay(file, "pg bypass 0x%08h 0x%08h", pattern, {pattern[30:0], 1'b0});
     $fdisplay(file, "pg halt ok");
     $fdisplay(file, "pg halted 0x%02h", halted_mask);
-    $fdisplay(file, "pg reg 0 0 %0d 0x%08h ok", OPENOCD_REG, expected_reg);
     $fdisplay(file, "pg mem_write 0x%08h 0x%08h ok", OPENOCD_MEM_ADDR, stored);
     $fdisplay(file, "pg mem_read 0x%08h 0x%08h ok", OPENOCD_MEM_ADDR, stored);
+    $fdisplay(file, "pg reg 0 0 %0d 0x%08h ok", OPENOCD_REG, expected_reg);
     $fclose(file);
   endtask

@@ -13,6 +13,7 @@
   `include "test_axi_err.svh"
   `include "test_host.svh"
   `include "test_jtag.svh"
+  `include "test_debug_bringup.svh"
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
@@ -29,6 +30,7 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_core_debug.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -62,6 +64,7 @@
   `PG_TEST(axi_err)
   `PG_TEST(host)
   `PG_TEST(jtag)
+  `PG_TEST(debug_bringup)
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)
@@ -105,6 +108,7 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(core_debug)
 
   task automatic run_test(string name);
     #1;

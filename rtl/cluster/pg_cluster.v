@@ -216,6 +216,14 @@ module pg_cluster #(
   wire [                NUM_CORES*SRC_W-1:0] irq_offer_source;
   wire [                      NUM_CORES-1:0] irq_take;
   wire [                NUM_CORES*SRC_W-1:0] irq_take_source;
+  wire [                               11:0] irq_access_beat;
+  wire                                       irq_write_enable;
+  wire [                             DW-1:0] irq_write_data;
+  wire [                             SW-1:0] irq_write_strobe;
+  wire [                             DW-1:0] irq_read_data;
+  wire [                                6:0] irq_status_bits;
+  wire [                                6:0] irq_enable_bits;
+  wire                                       fw_event;
 
   // debug requests to the cores
   wire [                      NUM_CORES-1:0] dbg_halt_req;
@@ -257,6 +265,7 @@ module pg_cluster #(
   wire [                   NUM_CORES*AW-1:0] xfer_error_address;
   wire [                      NUM_CORES-1:0] xfer_event_done;
   wire [                      NUM_CORES-1:0] xfer_event_error;
+  wire [                      NUM_CORES-1:0] xfer_chain_mode;
   wire [                      NUM_CORES-1:0] xfer_direct_valid;
   wire [                      NUM_CORES-1:0] xfer_direct_ready;
   wire [                   NUM_CORES*AW-1:0] xfer_direct_source;
@@ -333,11 +342,21 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] repair_progress;
 
   wire [                      IRQ_LINES-1:0] irq_sync;
-  wire                                       debug_select;
   wire                                       debug_capture;
-  wire                                       debug_shift;
   wire                                       debug_update;
-  wire [                     DEBUG_DR_W-1:0] debug_update_data;
+  wire [                     DEBUG_DR_W-1:0] debug_shift_data;
+  wire [                     DEBUG_DR_W-1:0] debug_capture_data;
+  wire                                       debug_command_req;
+  wire [                                3:0] debug_command_op;
+  wire [                               31:0] debug_command_addr;
+  wire [                               31:0] debug_command_data;
+  wire                                       debug_command_ack;
+  wire                                       debug_clock_ready;
+  wire [                                3:0] debug_result_op;
+  wire [                                1:0] debug_result_status;
+  wire [                               31:0] debug_result_data;
+  wire [                      NUM_CORES-1:0] debug_clock_halted;
+  wire [                      NUM_CORES-1:0] coord_halt_req;
   wire                                       unused_signals;
 
   // cores and their transfer controllers
@@ -479,6 +498,7 @@ module pg_cluster #(
           .error_address     (xfer_error_address[gk*AW+:AW]),
           .event_done        (xfer_event_done[gk]),
           .event_error       (xfer_event_error[gk]),
+          .chain_mode        (xfer_chain_mode[gk]),
           .m_req_valid       (client_req_valid[gk*CLIENTS+CLIENT_XFER]),
           .m_req_ready       (client_req_ready[gk*CLIENTS+CLIENT_XFER]),
           .m_req_addr        (client_req_addr[(gk*CLIENTS+CLIENT_XFER)*AW+:AW]),
@@ -565,16 +585,6 @@ module pg_cluster #(
       );
     end
   endgenerate
-
-  // debug initiator, idle in this build
-  assign init_req_valid[PORT_DEBUG]        = 1'b0;
-  assign init_req_addr[PORT_DEBUG*AW+:AW]  = {AW{1'b0}};
-  assign init_req_write[PORT_DEBUG]        = 1'b0;
-  assign init_req_len[PORT_DEBUG*LW+:LW]   = {LW{1'b0}};
-  assign init_req_last[PORT_DEBUG]         = 1'b1;
-  assign init_req_wdata[PORT_DEBUG*DW+:DW] = {DW{1'b0}};
-  assign init_req_wstrb[PORT_DEBUG*SW+:SW] = {SW{1'b0}};
-  assign init_rsp_ready[PORT_DEBUG]        = 1'b1;
 
   pg_xbar #(
       .NUM_CORES(NUM_CORES)
@@ -785,16 +795,12 @@ module pg_cluster #(
       .tasks_ended           (tasks_ended),
       .boot_cycles           (boot_cycles),
       .core_state            (core_state),
-      .event_boot_done       (event_boot_done),
-      .event_boot_error      (event_boot_error),
-      .event_tasks_ended     (event_tasks_ended),
       .core_start_request    (core_start_request),
       .core_halt_request     (core_halt_request),
       .core_entry            (core_entry_value),
       .core_vbase            (core_vbase),
       .core_running          (core_running),
       .core_halted           (core_halted),
-      .core_exception        (core_exception),
       .core_epc              (core_epc),
       .core_cause            (core_cause),
       .perf_cycles           (perf_cycles),
@@ -815,7 +821,6 @@ module pg_cluster #(
       .xfer_error            (xfer_error),
       .xfer_code             (xfer_code),
       .xfer_error_address    (xfer_error_address),
-      .xfer_event_error      (xfer_event_error),
       .fmap_op               (fmap_op),
       .fmap_mux              (fmap_mux),
       .fmap_path             (fmap_path),
@@ -846,7 +851,14 @@ module pg_cluster #(
       .fw_refused            (fw_refused),
       .fw_address            (fw_address),
       .fw_initiator          (fw_initiator),
-      .irq_host              (irq_host)
+      .fw_event              (fw_event),
+      .irq_access_beat       (irq_access_beat),
+      .irq_write_enable      (irq_write_enable),
+      .irq_write_data        (irq_write_data),
+      .irq_write_strobe      (irq_write_strobe),
+      .irq_read_data         (irq_read_data),
+      .irq_status_bits       (irq_status_bits),
+      .irq_enable_bits       (irq_enable_bits)
   );
 
   pg_coord #(
@@ -897,7 +909,7 @@ module pg_cluster #(
       .core_cause             (core_cause),
       .core_start             (core_start),
       .core_entry             (core_entry),
-      .core_halt_req          (core_halt_req),
+      .core_halt_req          (coord_halt_req),
       .core_task_id           (core_task_id),
       .xfer_direct_valid      (xfer_direct_valid),
       .xfer_direct_ready      (xfer_direct_ready),
@@ -956,7 +968,7 @@ module pg_cluster #(
       .sync_out(irq_sync)
   );
 
-  // test access port, its debug register captures zero
+  // test access port and the TCK side of the debug module
   pg_tap #(
       .DEBUG_DR_W(DEBUG_DR_W)
   ) u_tap (
@@ -965,54 +977,125 @@ module pg_cluster #(
       .jtag_tms        (jtag_tms),
       .jtag_tdi        (jtag_tdi),
       .jtag_tdo        (jtag_tdo),
-      .dbg_select      (debug_select),
       .dbg_capture     (debug_capture),
-      .dbg_shift       (debug_shift),
       .dbg_update      (debug_update),
-      .dbg_capture_data({DEBUG_DR_W{1'b0}}),
-      .dbg_update_data (debug_update_data)
+      .dbg_capture_data(debug_capture_data),
+      .dbg_shift_data  (debug_shift_data)
   );
 
-  // interrupt controller, not built yet
-  assign irq_offer_valid  = {NUM_CORES{1'b0}};
-  assign irq_offer_source = {NUM_CORES * SRC_W{1'b0}};
+  // interrupt controller
+  pg_irq #(
+      .NUM_CORES(NUM_CORES),
+      .IRQ_LINES(IRQ_LINES)
+  ) u_irq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .access_beat      (irq_access_beat),
+      .write_enable     (irq_write_enable),
+      .write_data       (irq_write_data),
+      .write_strobe     (irq_write_strobe),
+      .read_data        (irq_read_data),
+      .status_bits      (irq_status_bits),
+      .enable_bits      (irq_enable_bits),
+      .irq_lines        (irq_sync),
+      .event_boot_done  (event_boot_done),
+      .event_boot_error (event_boot_error),
+      .event_tasks_ended(event_tasks_ended),
+      .core_exception   (core_exception),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .bus_error        (bus_error),
+      .xfer_event_done  (xfer_event_done),
+      .xfer_event_error (xfer_event_error),
+      .xfer_chain       (xfer_chain_mode),
+      .fw_event         (fw_event),
+      .remap_core       (remap_core),
+      .core_running     (core_running),
+      .irq_offer_valid  (irq_offer_valid),
+      .irq_offer_source (irq_offer_source),
+      .irq_take         (irq_take),
+      .irq_take_source  (irq_take_source),
+      .irq_host         (irq_host)
+  );
 
-  // debug module, not built yet
-  assign dbg_halt_req  = {NUM_CORES{1'b0}};
-  assign dbg_resume    = {NUM_CORES{1'b0}};
-  assign dbg_step      = {NUM_CORES{1'b0}};
-  assign dbg_bp_enable = {NUM_CORES * BP{1'b0}};
-  assign dbg_bp_addr   = {NUM_CORES * BP * PC_W{1'b0}};
-  assign dbg_reg_valid = {NUM_CORES{1'b0}};
-  assign dbg_reg_write = {NUM_CORES{1'b0}};
-  assign dbg_reg_space = {NUM_CORES * SPACE_W{1'b0}};
-  assign dbg_reg_index = {NUM_CORES * 6{1'b0}};
-  assign dbg_reg_wdata = {NUM_CORES * 32{1'b0}};
+  pg_debug_tck #(
+      .NUM_CORES(NUM_CORES)
+  ) u_debug_tck (
+      .jtag_tck        (jtag_tck),
+      .jtag_trst_n     (jtag_trst_n),
+      .dbg_capture     (debug_capture),
+      .dbg_update      (debug_update),
+      .dbg_shift_data  (debug_shift_data),
+      .dbg_capture_data(debug_capture_data),
+      .command_req     (debug_command_req),
+      .command_op      (debug_command_op),
+      .command_addr    (debug_command_addr),
+      .command_data    (debug_command_data),
+      .command_ack     (debug_command_ack),
+      .clock_ready     (debug_clock_ready),
+      .result_op       (debug_result_op),
+      .result_status   (debug_result_status),
+      .result_data     (debug_result_data),
+      .clock_halted    (debug_clock_halted)
+  );
+
+  // debug module, clk side
+  pg_debug #(
+      .NUM_CORES(NUM_CORES)
+  ) u_debug (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .command_req    (debug_command_req),
+      .command_op     (debug_command_op),
+      .command_addr   (debug_command_addr),
+      .command_data   (debug_command_data),
+      .command_ack    (debug_command_ack),
+      .clock_ready    (debug_clock_ready),
+      .result_op      (debug_result_op),
+      .result_status  (debug_result_status),
+      .result_data    (debug_result_data),
+      .clock_halted   (debug_clock_halted),
+      .boot_running   (boot_running),
+      .core_state     (core_state),
+      .core_running   (core_running),
+      .core_halted    (core_halted),
+      .dbg_halt_req   (dbg_halt_req),
+      .dbg_resume     (dbg_resume),
+      .dbg_step       (dbg_step),
+      .dbg_bp_enable  (dbg_bp_enable),
+      .dbg_bp_addr    (dbg_bp_addr),
+      .dbg_halt_reason(dbg_halt_reason),
+      .dbg_bp_hit     (dbg_bp_hit),
+      .dbg_pc         (dbg_pc),
+      .dbg_reg_valid  (dbg_reg_valid),
+      .dbg_reg_write  (dbg_reg_write),
+      .dbg_reg_space  (dbg_reg_space),
+      .dbg_reg_index  (dbg_reg_index),
+      .dbg_reg_wdata  (dbg_reg_wdata),
+      .dbg_reg_done   (dbg_reg_done),
+      .dbg_reg_error  (dbg_reg_error),
+      .dbg_reg_rdata  (dbg_reg_rdata),
+      .m_req_valid    (init_req_valid[PORT_DEBUG]),
+      .m_req_ready    (init_req_ready[PORT_DEBUG]),
+      .m_req_addr     (init_req_addr[PORT_DEBUG*AW+:AW]),
+      .m_req_write    (init_req_write[PORT_DEBUG]),
+      .m_req_len      (init_req_len[PORT_DEBUG*LW+:LW]),
+      .m_req_last     (init_req_last[PORT_DEBUG]),
+      .m_req_wdata    (init_req_wdata[PORT_DEBUG*DW+:DW]),
+      .m_req_wstrb    (init_req_wstrb[PORT_DEBUG*SW+:SW]),
+      .m_rsp_valid    (init_rsp_valid[PORT_DEBUG]),
+      .m_rsp_ready    (init_rsp_ready[PORT_DEBUG]),
+      .m_rsp_rdata    (init_rsp_rdata[PORT_DEBUG*DW+:DW]),
+      .m_rsp_err      (init_rsp_err[PORT_DEBUG*2+:2]),
+      .m_rsp_last     (init_rsp_last[PORT_DEBUG])
+  );
+
+  // halt requests of the register block and the debug module
+  assign core_halt_req = coord_halt_req | dbg_halt_req;
 
   // signals with no consumer in this build
   assign unused_signals = ^{
-    irq_sync,
-    debug_select,
-    debug_capture,
-    debug_shift,
-    debug_update,
-    debug_update_data,
-    init_req_ready[PORT_DEBUG],
-    init_rsp_valid[PORT_DEBUG],
-    init_rsp_rdata[PORT_DEBUG*DW+:DW],
-    init_rsp_err[PORT_DEBUG*2+:2],
-    init_rsp_last[PORT_DEBUG],
     tgt_req_id[0+:PORT_AXI*IW],
-    selftest_busy,
-    irq_take,
-    irq_take_source,
-    dbg_halt_req,
-    dbg_halt_reason,
-    dbg_bp_hit,
-    dbg_pc,
-    dbg_reg_done,
-    dbg_reg_error,
-    dbg_reg_rdata
+    selftest_busy
   };
 
 endmodule

@@ -384,7 +384,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``jtag_openocd``
      - OpenOCD over remote_bitbang declares the TAP with its expected IDCODE, reads IDCODE, shifts a pattern through BYPASS, halts core 0 while cores 0 and 1 run endless loops and the others have halted, polls until STATUS is not BUSY and HALTED shows core 0, writes a word of external memory and reads it back, and reads a general register of core 0. The run fails on a differing or missing line, a time-out, or OpenOCD absent
      -
-     - known failure at the four builds: IDCODE and BYPASS pass, and the DEBUG commands have no effect, because the debug module is not built
+     - passes at the four builds
    * - ``debug_bringup``
      - the debug register after ``jtag_trst_n``, STATUS against the STATE register, MEM_WRITE and MEM_READ of a data TCM and of external memory, ERROR for the own data TCM window, OP 11 and above and a missing core, BP_WRITE and BP_READ, BUSY during ``rst_n`` and breakpoints cleared by it
      -

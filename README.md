@@ -134,4 +134,3 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
 | coverage, place and route, equivalence checking, gate-level simulation | not run yet |
-| OpenOCD test of the TAP | `jtag_openocd` reads IDCODE and BYPASS through OpenOCD over remote_bitbang, and fails at HALT, because the debug module is not built (listed in `dv/known_failures.txt`) |

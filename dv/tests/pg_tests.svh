@@ -17,6 +17,7 @@
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
+  `include "test_jtag_openocd.svh"
   `include "test_review.svh"
   `include "test_mutant_regs.svh"
   `include "test_fault_common.svh"
@@ -67,6 +68,7 @@
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)
+  `PG_TEST(jtag_openocd)
   `PG_TEST(r2_merge_ext)
   `PG_TEST(r2_pred_forward)
   `PG_TEST(r2_default_mix)

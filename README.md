@@ -134,4 +134,3 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
 | coverage, place and route, equivalence checking, gate-level simulation | not run yet |
-| OpenOCD test of the TAP | not written yet |

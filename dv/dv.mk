@@ -23,14 +23,17 @@ DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NU
 # runs: directed tests on seed 1, random programs on several seeds, and the design-review
 # cases of dv/tests/review_tests.txt (test, configurations, finding) on the configurations listed there
 DV_TESTS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch bank ecc multicore \
-  axi_err host jtag reset boot_cycles
+  axi_err host jtag reset boot_cycles irq_precise irq_loops irq_priority
+# tests that need a second core
+DV_MULTICORE_TESTS := irq_follows_task
 DV_RANDOM_SEEDS := 1 2 3
 # random programs under random repairable fault sets: odd seeds reroute and split, even seeds delay only
 DV_FAULT_SEEDS := 1 2 3 4
 DV_REVIEW_LIST := dv/tests/review_tests.txt
 dv_review_runs = $(shell awk '!/^\#/ { for (i = 2; i < NF; i++) if ($$i == "$(1)") print $$1 }' $(DV_REVIEW_LIST))
 DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS)) $(addprefix fault_random,$(DV_FAULT_SEEDS))
-$(foreach config,$(DV_CONFIGS),$(eval DV_RUNS_$(config) := $(DV_RUNS) $(call dv_review_runs,$(config))))
+$(foreach config,$(DV_CONFIGS),$(eval DV_RUNS_$(config) := $(DV_RUNS) $(call dv_review_runs,$(config)) \
+  $(if $(filter minimal,$(config)),,$(DV_MULTICORE_TESTS))))
 
 # these runs start from a random initial state of the cluster
 DV_RANDOM_INIT := smoke random3

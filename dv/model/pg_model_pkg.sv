@@ -22,6 +22,15 @@ package pg_model_pkg;
     bit [31:0] data;
   } model_store_t;
 
+  // one interrupt take seen at the cluster: the bundles its core had issued before it, and
+  // the count from which the core had to take it at its next eligible boundary
+  typedef struct {
+    int count;
+    int source;
+    int due;
+    longint offered_by;
+  } irq_take_t;
+
   localparam int RESP_OKAY = 0;
   localparam int RESP_SLVERR = 2;
   localparam int RESP_DECERR = 3;
@@ -59,6 +68,16 @@ package pg_model_pkg;
   localparam int REG_CORE_STRIDE = int'(`PG_REG_CORE_STRIDE);
   localparam int REG_XFER_BASE = int'(`PG_REG_XFER_BASE);
   localparam int REG_XFER_STRIDE = int'(`PG_REG_XFER_STRIDE);
+  localparam int REG_IRQ_ROUTE = int'(`PG_REG_IRQ_ROUTE);
+  localparam int REG_IRQ_PENDING = int'(`PG_REG_IRQ_PENDING);
+
+  // interrupt sources
+  localparam int IRQ_SOURCES = `PG_IRQ_SOURCES;
+  localparam int IRQ_ROUTE_ENABLE = 3;
+  localparam int IRQ_SRC_EXCEPTION = int'(`PG_IRQ_SRC_EXCEPTION);
+  localparam int IRQ_SRC_BUS_ERROR = int'(`PG_IRQ_SRC_BUS_ERROR);
+  localparam int CAUSE_BUS = int'(`PG_CAUSE_BUS);
+  localparam int CAUSE_IRQ = int'(`PG_CAUSE_IRQ);
 
   // per-core registers
   localparam int CREG_STATE = int'(`PG_CORE_STATE);
@@ -213,6 +232,7 @@ package pg_model_pkg;
     bit loop_active[MAX_CORES][2];
     int branch_target[MAX_CORES][$];
     int branch_remaining[MAX_CORES][$];
+    bit branch_reti[MAX_CORES][$];
     int vbase[MAX_CORES];
     int entry[MAX_CORES];
     bit running[MAX_CORES];
@@ -268,6 +288,7 @@ package pg_model_pkg;
     protected bit slot_unknown;
 
     `include "pg_model_repair.svh"
+    `include "pg_model_irq.svh"
 
     function new(int cores, int units, int registers, logic [191:0] ops);
       bit use_default;
@@ -305,6 +326,7 @@ package pg_model_pkg;
       num_tasks = 0;
       boot_table = '0;
       win_base = '0;
+      irq_clear();
       if (num_cores < 1 || num_cores > MAX_CORES) $error("model: NUM_CORES %0d out of range", num_cores);
       if (num_units < 2 || num_units > MAX_UNITS) $error("model: NUM_UNITS %0d out of range", num_units);
       if (num_regs != 32 && num_regs != 64) $error("model: NUM_REGS %0d out of range", num_regs);
@@ -382,8 +404,10 @@ package pg_model_pkg;
       pc[core] = entry[core];
       running[core] = 1'b1;
       halted[core] = 1'b0;
+      irq_mask[core] = 1'b0;
       branch_target[core].delete();
       branch_remaining[core].delete();
+      branch_reti[core].delete();
     endfunction
 
     function bit any_running();
@@ -423,6 +447,7 @@ package pg_model_pkg;
       int new_target;
       int next;
 
+      irq_boundary(core);
       address = pc[core];
       bundle = ptcm[core][address];
       if (trace) $display("model: core %0d pc %0d  %s", core, address, disasm_bundle(bundle, num_units));
@@ -528,15 +553,20 @@ package pg_model_pkg;
       next = -1;
       for (int index = 0; index < branch_remaining[core].size(); index++) begin
         branch_remaining[core][index]--;
-        if (branch_remaining[core][index] == 0) next = branch_target[core][index];
+        if (branch_remaining[core][index] == 0) begin
+          next = branch_target[core][index];
+          if (branch_reti[core][index]) irq_mask[core] = 1'b0;
+        end
       end
       while (branch_remaining[core].size() > 0 && branch_remaining[core][0] <= 0) begin
         void'(branch_remaining[core].pop_front());
         void'(branch_target[core].pop_front());
+        void'(branch_reti[core].pop_front());
       end
       if (branch_now) begin
         branch_target[core].push_back(new_target);
         branch_remaining[core].push_back(2);
+        branch_reti[core].push_back(control_op == CTRL_RETI);
       end
       if (next < 0) next = loop_next(core, address);
       pc[core] = next;
@@ -560,6 +590,7 @@ package pg_model_pkg;
       halted[core] = 1'b1;
       branch_target[core].delete();
       branch_remaining[core].delete();
+      branch_reti[core].delete();
       if (core_task[core] != NO_TASK) task_ended[core_task[core]] = 1'b1;
     endfunction
 
@@ -571,6 +602,7 @@ package pg_model_pkg;
       cause[core] = CAUSE_ILLEGAL;
       branch_target[core].delete();
       branch_remaining[core].delete();
+      branch_reti[core].delete();
       pc[core] = vbase[core];
     endfunction
 
@@ -806,6 +838,11 @@ package pg_model_pkg;
       end
       if (addr >= ADDR_CSR_BASE && addr < ADDR_CSR_BASE + CSR_BYTES) begin
         data = reg_read(int'(addr[15:0]), unknown);
+        // a core's read of the pending bits depends on when it runs
+        if (initiator >= 0 && (int'(addr[15:0]) & 'hFFFC) == REG_IRQ_PENDING) begin
+          unknown = 1'b1;
+          data = UNKNOWN_VALUE;
+        end
         if (unknown && initiator >= 0) unmodelled_count[initiator]++;
         return RESP_OKAY;
       end
@@ -934,6 +971,9 @@ package pg_model_pkg;
         unknown = 1'b1;
         return UNKNOWN_VALUE;
       end
+      if (offset >= REG_IRQ_ROUTE && offset < REG_IRQ_ROUTE + 4 * IRQ_SOURCES)
+        return 32'(irq_route[(offset - REG_IRQ_ROUTE) / 4]);
+      if (offset == REG_IRQ_PENDING) return irq_pending;
       return '0;
     endfunction
 
@@ -991,6 +1031,15 @@ package pg_model_pkg;
         endcase
       end
       if (offset >= REG_XFER_BASE && offset < REG_XFER_BASE + REG_XFER_STRIDE * MAX_CORES) return 1'b0;
+      if (offset >= REG_IRQ_ROUTE && offset < REG_IRQ_ROUTE + 4 * IRQ_SOURCES) begin
+        index = (offset - REG_IRQ_ROUTE) / 4;
+        irq_route[index] = (irq_route[index] & ~mask[7:0]) | (data[7:0] & mask[7:0]);
+        return 1'b1;
+      end
+      if (offset == REG_IRQ_PENDING) begin
+        irq_pending &= ~(data & mask);
+        return 1'b1;
+      end
       return 1'b1;
     endfunction
 

@@ -79,6 +79,15 @@ package pg_tb_pkg;
   int unsigned observed_issues[OBSERVED_CORES];
   longint    observed_first_issue[OBSERVED_CORES];
 
+  // interrupt takes and issue cycles, per core
+  typedef struct {
+    longint unsigned cycle;
+    int source;
+    int issues;
+  } irq_seen_t;
+  irq_seen_t observed_irq_takes[OBSERVED_CORES][$];
+  longint unsigned observed_issue_cycles[OBSERVED_CORES][$];
+
   function automatic void clear_observed();
     for (int core = 0; core < OBSERVED_CORES; core++) begin
       for (int r = 0; r < OBSERVED_REGS; r++) observed_regs[core][r].delete();
@@ -86,6 +95,8 @@ package pg_tb_pkg;
       for (int a = 0; a < 4; a++) observed_accs[core][a].delete();
       observed_issues[core] = 0;
       observed_first_issue[core] = -1;
+      observed_irq_takes[core].delete();
+      observed_issue_cycles[core].delete();
     end
   endfunction
 

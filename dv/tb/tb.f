@@ -12,6 +12,7 @@ dv/tb/pg_axi_mem.sv
 dv/tb/pg_axil_host.sv
 dv/tb/pg_jtag_probe.sv
 dv/tb/pg_retire_monitor.sv
+dv/tb/pg_irq_monitor.sv
 dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
 dv/tb/tb_top.sv

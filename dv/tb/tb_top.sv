@@ -278,6 +278,17 @@ module tb_top;
         .issue_pc(dut.g_core[core].u_core.issue_pc),
         .selftest_busy(dut.g_core[core].u_core.selftest_busy)
     );
+
+    pg_irq_monitor #(
+        .CORE(core)
+    ) u_irq_monitor (
+        .clk(clk),
+        .rst_n(rst_n),
+        .irq_take(dut.g_core[core].u_core.irq_take),
+        .irq_take_source(dut.g_core[core].u_core.irq_take_source),
+        .issue_valid(dut.g_core[core].u_core.issue_valid),
+        .selftest_busy(dut.g_core[core].u_core.selftest_busy)
+    );
   end
 
   // data TCM backdoor; the blocks of cores that are not built keep the dispatch below legal

@@ -28,6 +28,11 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_irq_common.svh"
+  `include "test_irq_precise.svh"
+  `include "test_irq_loops.svh"
+  `include "test_irq_priority.svh"
+  `include "test_irq_follows_task.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -103,6 +108,10 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(irq_precise)
+  `PG_TEST(irq_loops)
+  `PG_TEST(irq_priority)
+  `PG_TEST(irq_follows_task)
 
   task automatic run_test(string name);
     #1;

@@ -6,11 +6,11 @@ The cluster is verified against an instruction-level reference model of the whol
 Reference model
 ---------------
 
-The model executes each core bundle by bundle with the semantics of :doc:`isa`: registers, predicates, accumulators, loops, delay slots, exceptions and HALT. It holds the data TCMs, the program TCMs and external memory, decodes the cluster address map, applies the access rights of :doc:`interface`, and records the AXI writes of each initiator. Memory accesses of different initiators are atomic transactions in the order the testbench observes them at their targets. The model has no faults and no pipeline timing. Interrupts are taken at the bundle boundaries where the hardware takes them (observed through ``issue_pc``), and the model checks that each boundary is eligible.
+The model executes each core bundle by bundle with the semantics of :doc:`isa`: registers, predicates, accumulators, loops, delay slots, exceptions and HALT. It holds the data TCMs, the program TCMs and external memory, decodes the cluster address map, applies the access rights of :doc:`interface`, and records the AXI writes of each initiator. Memory accesses of different initiators are atomic transactions in the order the testbench observes them at their targets. The model has no faults and no pipeline timing. Interrupts are taken at the bundle boundaries where the hardware takes them (observed through ``irq_take`` and the count of issued bundles), and the model checks that each boundary is eligible.
 
 For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
 
-The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. Interrupts and the self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
+The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. The self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
 
 Invariants
 ----------
@@ -81,10 +81,20 @@ The testbench instantiates ``pg_cluster`` as ``dut``, and core *k* is ``dut.g_co
    * - ``selftest_busy``
      - 1
      - the self-test unit runs. Its patterns overwrite registers, predicates and accumulators outside any program, so the monitor records no write while it is high
+   * - ``irq_take``, ``irq_take_source``
+     - 1, 5
+     - the core took an interrupt of this source in the cycle before (:doc:`microarchitecture`)
 
 For every register, predicate and accumulator the scoreboard compares the sequence of values written with the model's sequence. Within one cycle a load's write is older than every non-load write, so when both write one register the non-load value comes second. Writes to ``p0`` are not reported by the hardware and the model drops them too. A task that was moved at boot is compared on the core that runs it. AXI writes are compared as one stream per AXI ID (address, data and strobes in order), and final memory contents through the host window or by backdoor.
 
 The data TCM backdoor of bank *b* of core *k* is ``dut.g_core[k].u_core.u_lsu.u_dtcm.g_bank[b].u_ram.memory``, an array of 4096 words of 39 bits. Word *i* of bank *b* holds byte offset ``16*i + 4*b``, bits 31:0 the data and bits 38:32 the check bits. The testbench computes check bits with its own encoder and may flip bits there to inject ECC errors.
+
+Interrupts
+----------
+
+The interrupt monitor (``dv/tb/pg_irq_monitor.sv``) records, for every ``irq_take`` of a core, the cycle, the source and the number of bundles the core had issued, and it records the cycle of every ``issue_valid``. The testbench follows the pending bits of the lines it drives and of the cluster events that a test step raises, with IRQ_ROUTE, IRQ_PENDING and the remap table held in the model. Each take must be of a pending source (an event taken once), enabled and routed to the task of the core that took it, and no line that the route sends to the same core with a better priority (higher PRIORITY, or equal and a lower number) may have been pending for longer than the bounds of :doc:`interface` allow. The bounds are counted from the first clock edge that samples the pin high, four cycles to the pending bit and three to the offer, plus two cycles of margin for the sampling of both ends.
+
+The model runs after the cluster has finished. Before each bundle of a core it looks at the next take of that core: at the bundle count where the cluster took it, the boundary must be eligible (mask clear and neither of the last two bundles a taken branch) and the model writes EPC, CAUSE and the mask and continues at the vector. A take of a line whose offer was due earlier must not pass an eligible boundary after that offer, so a line is taken at the first eligible boundary, and after a RETI the next pending source is taken at once. The exception event (source 19) is taken after the bundle that raised it. A take that lands between the issue cycles of a split bundle leaves operations of the bundle out of the cluster's results, which the scoreboard then finds. The handlers of the tests log EPC and CAUSE, tagged with the source, into the data TCM, so a wrong vector, EPC or CAUSE shows in the data TCM comparison as well as in the final EPC and CAUSE registers.
 
 Testbench
 ---------
@@ -368,9 +378,21 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - not written as a test of its own. A chain runs in ``host`` and transfer errors in ``axi_err``, both known failures for other reasons
    * - ``irq_precise``
-     - interrupts around split bundles and delay slots, routing and priority
+     - a counted loop of random bundles with forward branches, some predicated, under one to three random repairable faults per core, each core's mode swapped between two rounds (reroute and split, delay only), with the fault maps written by the host before a host-started boot. One line per core, 31 pulses at offsets swept over 31 cycles, each taken before the next. Registers, data TCMs, AXI writes, EPC and CAUSE against the model, every take checked as above
      -
-     - not written yet, interrupt controller not built
+     - known failure at the four builds, interrupt controller not built
+   * - ``irq_loops``
+     - 45 pulses per core at swept offsets over a single loop, a nest with the inner end inside the outer body, a nest with both ends on one bundle, and a loop whose end lies in the first delay slot of a branch. The handlers use no loop level
+     -
+     - known failure at the four builds, interrupt controller not built
+   * - ``irq_priority``
+     - lines raised while a long handler holds the mask (a tie, then a lower priority, each after the RETI before), ENABLE off then on, a host clear of a pending line, a line routed to task 1 (taken by its core, or left pending on the one-core build), IRQ_ROUTE and IRQ_PENDING reads. Events: boot done, a core store into the register block (firewall refusal and bus error with CAUSE 2), an illegal bundle (on core 1, or core 0 on the one-core build), transfer done and error through XFER_0, and a refused host write of KEY. Boot error, all tasks ended and the ECC event are not raised
+     -
+     - known failure at the four builds, interrupt controller not built
+   * - ``irq_follows_task``
+     - task 1 needs a multiplier, every multiplier of core 1 is marked faulty, and the boot moves the task to another core (the model plans the move). Line 1, routed to task 1, is taken by the new core and never by core 1
+     -
+     - known failure at default, maximal and hetero, interrupt controller not built. Not run on the one-core build
    * - ``jtag`` (``jtag_tap``)
      - IDCODE after ``jtag_trst_n`` and after five TMS cycles, Capture-IR, BYPASS, an unknown code, TDO low outside the shift states, TAP state kept across ``rst_n``
      -

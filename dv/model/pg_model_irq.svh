@@ -12,6 +12,10 @@
     bit irq_late_reported[MAX_CORES];
     string irq_errors[$];
 
+    // boundaries at which an offered take had to wait, by reason
+    int irq_held_by_branch[MAX_CORES];
+    int irq_held_by_mask[MAX_CORES];
+
     function void irq_clear();
       irq_pending = '0;
       for (int source = 0; source < IRQ_SOURCES; source++) irq_route[source] = '0;
@@ -19,6 +23,8 @@
         irq_mask[core] = 1'b0;
         irq_schedule[core].delete();
         irq_late_reported[core] = 1'b0;
+        irq_held_by_branch[core] = 0;
+        irq_held_by_mask[core] = 0;
         for (int source = 0; source < IRQ_SOURCES; source++) irq_taken[core][source] = 0;
       end
       irq_errors.delete();
@@ -85,6 +91,8 @@
         take_interrupt(core, next);
         return;
       end
+      if (bundles_executed[core] >= next.due && irq_mask[core]) irq_held_by_mask[core]++;
+      else if (bundles_executed[core] >= next.due && branch_remaining[core].size() != 0) irq_held_by_branch[core]++;
       if (bundles_executed[core] >= next.due && irq_eligible(core) && !irq_late_reported[core]) begin
         irq_error($sformatf({"core %0d: source %0d was offered by cycle %0d but not taken at the eligible boundary ",
                              "before bundle %0d (after %0d bundles), taken after %0d bundles"}, core, next.source,

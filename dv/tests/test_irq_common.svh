@@ -267,8 +267,12 @@
     end
   endtask
 
+  // a fresh model, memory and fault plant, so that a test can run several rounds
   function automatic void irq_setup();
     setup_environment();
+    u_plant.clear();
+    u_mem.clear_memory();
+    u_mem.clear_error_lines();
     irq_reference_clear();
     for (int source = 0; source < IRQ_SOURCES; source++) irq_boot_routes[source] = '0;
   endfunction
@@ -279,6 +283,9 @@
     model.irq_finish();
     foreach (model.irq_errors[index]) fail(model.irq_errors[index]);
     check(model.irq_errors.size() == 0, "interrupt boundaries against the model");
+    for (int core = 0; core < NUM_CORES; core++)
+      note($sformatf("core %0d: offered takes waited at %0d boundaries in delay slots and %0d with the mask set", core,
+                     model.irq_held_by_branch[core], model.irq_held_by_mask[core]));
   endfunction
 
   // end of a run: every task ended, the model replayed, results compared

@@ -84,6 +84,7 @@ package pg_tb_pkg;
     longint unsigned cycle;
     int source;
     int issues;
+    int vector_pc;
   } irq_seen_t;
   irq_seen_t observed_irq_takes[OBSERVED_CORES][$];
   longint unsigned observed_issue_cycles[OBSERVED_CORES][$];

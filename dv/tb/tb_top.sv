@@ -287,6 +287,7 @@ module tb_top;
         .irq_take(dut.g_core[core].u_core.irq_take),
         .irq_take_source(dut.g_core[core].u_core.irq_take_source),
         .issue_valid(dut.g_core[core].u_core.issue_valid),
+        .issue_pc(dut.g_core[core].u_core.issue_pc),
         .selftest_busy(dut.g_core[core].u_core.selftest_busy)
     );
   end

@@ -51,7 +51,7 @@
   function automatic int irq_issues_by(int core, longint unsigned limit);
     int count;
     count = 0;
-    foreach (observed_issue_cycles[core][index]) begin
+    for (int index = 0; index < observed_issue_cycles[core].size(); index++) begin
       if (observed_issue_cycles[core][index] > limit) break;
       count++;
     end
@@ -283,6 +283,17 @@
     model.irq_finish();
     foreach (model.irq_errors[index]) fail(model.irq_errors[index]);
     check(model.irq_errors.size() == 0, "interrupt boundaries against the model");
+
+    // the first bundle issued after each take is the source's vector
+    for (int core = 0; core < NUM_CORES; core++)
+      for (int index = 0; index < observed_irq_takes[core].size(); index++) begin
+        irq_seen_t seen;
+        int vector;
+        seen = observed_irq_takes[core][index];
+        vector = (irq_vbase[core] + 4 * (seen.source + 1)) % PTCM_DEPTH;
+        check(seen.vector_pc == vector, $sformatf("core %0d: first bundle after take %0d of source %0d at %0d, vector %0d",
+                                                  core, index, seen.source, seen.vector_pc, vector));
+      end
     for (int core = 0; core < NUM_CORES; core++)
       note($sformatf("core %0d: offered takes waited at %0d boundaries in delay slots and %0d with the mask set", core,
                      model.irq_held_by_branch[core], model.irq_held_by_mask[core]));

@@ -231,6 +231,10 @@
             $sformatf("IRQ_ROUTE_%0d reads 0x%08h, model 0x%08h", source, value,
                       model.reg_read32(`PG_REG_IRQ_ROUTE + 4 * source)));
     end
+    // the events still set their IRQ_STATUS bits, whatever became of the pending bits
+    reg_read(`PG_REG_IRQ_STATUS, value);
+    check((value & 32'h69) == 32'h69, $sformatf("IRQ_STATUS 0x%02h, expected boot done, core exception, bus error and firewall set",
+                                                value));
     followed = 32'h0000_FFFF | IRQ_EVENTS_FOLLOWED;
     irq_check_pending(followed, "after the events");
     for (int source = 16; source < IRQ_SOURCES; source++)

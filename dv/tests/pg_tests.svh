@@ -13,6 +13,7 @@
   `include "test_axi_err.svh"
   `include "test_host.svh"
   `include "test_jtag.svh"
+  `include "test_debug_bringup.svh"
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
@@ -33,6 +34,7 @@
   `include "test_irq_loops.svh"
   `include "test_irq_priority.svh"
   `include "test_irq_follows_task.svh"
+  `include "test_core_debug.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -66,6 +68,7 @@
   `PG_TEST(axi_err)
   `PG_TEST(host)
   `PG_TEST(jtag)
+  `PG_TEST(debug_bringup)
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)
@@ -112,6 +115,7 @@
   `PG_TEST(irq_loops)
   `PG_TEST(irq_priority)
   `PG_TEST(irq_follows_task)
+  `PG_TEST(core_debug)
 
   task automatic run_test(string name);
     #1;

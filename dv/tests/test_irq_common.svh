@@ -38,8 +38,9 @@
       irq_takes_seen[source] = 0;
       for (int core = 0; core < NUM_CORES; core++) irq_takes_by_core[core][source] = 0;
     end
+    // takes of an earlier round stay in the monitor's queues until the next reset
     for (int core = 0; core < NUM_CORES; core++) begin
-      irq_checked[core] = 0;
+      irq_checked[core] = observed_irq_takes[core].size();
       irq_vbase[core] = DEFAULT_VBASE;
     end
     irq_order_core.delete();

@@ -94,7 +94,7 @@ Interrupts
 
 The interrupt monitor (``dv/tb/pg_irq_monitor.sv``) records, for every ``irq_take`` of a core, the cycle, the source and the number of bundles the core had issued, and it records the cycle of every ``issue_valid``. The testbench follows the pending bits of the lines it drives and of the cluster events that a test step raises, with IRQ_ROUTE, IRQ_PENDING and the remap table held in the model. Each take must be of a pending source (an event taken once), enabled and routed to the task of the core that took it, and no line that the route sends to the same core with a better priority (higher PRIORITY, or equal and a lower number) may have been pending for longer than the bounds of :doc:`interface` allow. The bounds are counted from the first clock edge that samples the pin high, four cycles to the pending bit and three to the offer, plus two cycles of margin for the sampling of both ends.
 
-The model runs after the cluster has finished. Before each bundle of a core it looks at the next take of that core: at the bundle count where the cluster took it, the boundary must be eligible (mask clear and neither of the last two bundles a taken branch) and the model writes EPC, CAUSE and the mask and continues at the vector. A take of a line whose offer was due earlier must not pass an eligible boundary after that offer, so a line is taken at the first eligible boundary, and after a RETI the next pending source is taken at once. The exception event (source 19) is taken after the bundle that raised it. A take that lands between the issue cycles of a split bundle leaves operations of the bundle out of the cluster's results, which the scoreboard then finds. The handlers of the tests log EPC and CAUSE, tagged with the source, into the data TCM, so a wrong vector, EPC or CAUSE shows in the data TCM comparison as well as in the final EPC and CAUSE registers.
+The model runs after the cluster has finished. Before each bundle of a core it looks at the next take of that core: at the bundle count where the cluster took it, the boundary must be eligible (mask clear and neither of the last two bundles a taken branch) and the model writes EPC, CAUSE and the mask and continues at the vector. A take of a line whose offer was due earlier must not pass an eligible boundary after that offer, so a line is taken at the first eligible boundary, and after a RETI the next pending source is taken at once. The exception event (source 19) is taken after the bundle that raised it. A take that lands between the issue cycles of a split bundle leaves operations of the bundle out of the cluster's results, which the scoreboard then finds. The monitor also checks that the first bundle issued after each take is the source's vector, and the model reports how many boundaries each offered take waited in delay slots and under the mask. The handlers of the tests log EPC and CAUSE, tagged with the source, into the data TCM, so a wrong vector, EPC or CAUSE shows in the data TCM comparison as well as in the final EPC and CAUSE registers.
 
 Testbench
 ---------
@@ -384,19 +384,19 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``irq_precise``
      - a counted loop of random bundles with forward branches, some predicated, under one to three random repairable faults per core, each core's mode swapped between two rounds (reroute and split, delay only), with the fault maps written by the host before a host-started boot. One line per core, 31 pulses at offsets swept over 31 cycles, each taken before the next. Registers, data TCMs, AXI writes, EPC and CAUSE against the model, every take checked as above
      -
-     - known failure at the four builds, interrupt controller not built
+     - passes at the four builds
    * - ``irq_loops``
      - 45 pulses per core at swept offsets over a single loop, a nest with the inner end inside the outer body, a nest with both ends on one bundle, and a loop whose end lies in the first delay slot of a branch. The handlers use no loop level
      -
-     - known failure at the four builds, interrupt controller not built
+     - passes at the four builds
    * - ``irq_priority``
      - lines raised while a long handler holds the mask (a tie, then a lower priority, each after the RETI before), ENABLE off then on, a host clear of a pending line, a line routed to task 1 (taken by its core, or left pending on the one-core build), IRQ_ROUTE and IRQ_PENDING reads. Events: boot done, a core store into the register block (firewall refusal and bus error with CAUSE 2), an illegal bundle (on core 1, or core 0 on the one-core build), transfer done and error through XFER_0, and a refused host write of KEY. Boot error, all tasks ended and the ECC event are not raised
      -
-     - known failure at the four builds, interrupt controller not built
+     - passes at the four builds
    * - ``irq_follows_task``
      - task 1 needs a multiplier, every multiplier of core 1 is marked faulty, and the boot moves the task to another core (the model plans the move). Line 1, routed to task 1, is taken by the new core and never by core 1
      -
-     - known failure at default, maximal and hetero, interrupt controller not built. Not run on the one-core build
+     - passes at default, maximal and hetero. Not run on the one-core build, which has no core to move the task to
    * - ``jtag`` (``jtag_tap``)
      - IDCODE after ``jtag_trst_n`` and after five TMS cycles, Capture-IR, BYPASS, an unknown code, TDO low outside the shift states, TAP state kept across ``rst_n``
      -

@@ -16,6 +16,9 @@
   localparam int IRQ_LOG_BASE = 'h3000;
   localparam int IRQ_FIRST_FREE = NUM_REGS - 3;
 
+  // Only the interrupt tests turn the reference on, because other tests force the core's
+  // interrupt ports directly.
+  bit irq_reference_on = 0;
   longint unsigned irq_raised_at[IRQ_SOURCES];
   longint unsigned irq_eligible_at[IRQ_SOURCES];
   int irq_edges[IRQ_SOURCES];
@@ -46,6 +49,7 @@
     irq_order_core.delete();
     irq_order_source.delete();
     irq_in = '0;
+    irq_reference_on = 1;
   endfunction
 
   // issues of a core sampled up to a cycle
@@ -114,7 +118,7 @@
   endfunction
 
   always @(negedge clk) begin
-    if (model != null) begin
+    if (irq_reference_on && model != null) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         if (irq_checked[core] > observed_irq_takes[core].size()) irq_checked[core] = 0;
         while (irq_checked[core] < observed_irq_takes[core].size()) begin

@@ -30,6 +30,11 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_irq_common.svh"
+  `include "test_irq_precise.svh"
+  `include "test_irq_loops.svh"
+  `include "test_irq_priority.svh"
+  `include "test_irq_follows_task.svh"
   `include "test_core_debug.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -108,6 +113,10 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(irq_precise)
+  `PG_TEST(irq_loops)
+  `PG_TEST(irq_priority)
+  `PG_TEST(irq_follows_task)
   `PG_TEST(core_debug)
 
   task automatic run_test(string name);

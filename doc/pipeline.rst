@@ -146,7 +146,7 @@ CALL's link write goes down unit 0 as a register write: it passes through unit 0
 Exceptions, interrupts and halts
 --------------------------------
 
-The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request, a breakpoint or the end of a debug step takes effect at a bundle boundary in ID in the same way: the bundle waiting in ID does not issue, the older bundles complete, and the bundles behind it are discarded. A halt request (CTRL.HALT or the debug module's HALT) and a breakpoint may stop the core inside delay slots, so the taken branches still owed are kept with the bundle address and the loop state for a resume. An interrupt waits for a boundary that is not in a delay slot, that is, until neither of the last two issued bundles was a taken branch. A split bundle is never interrupted, halted or stepped between its issue cycles.
+The illegal-bundle check and the unrepairable-fault check are made before the bundle issues. The bundle does not issue, all older bundles complete, and the bundles behind it in IF1 and IF2 are discarded. An interrupt, a halt request, a breakpoint or the end of a debug step takes effect at a bundle boundary in ID in the same way: the bundle waiting in ID does not issue, the older bundles complete, and the bundles behind it are discarded. A halt request (CTRL.HALT or the debug module's HALT) and a breakpoint may stop the core inside delay slots, so the taken branches still owed are kept with the bundle address and the loop state for a resume. An interrupt waits for a boundary that is not in a delay slot, that is, where no delay slot of a taken branch is still owed. A branch dropped by an exception in its delay slot owes none. A split bundle is never interrupted, halted or stepped between its issue cycles.
 
 A boundary in ID is the cycle in which a bundle waits there before its first issue cycle, also while it waits for an interlock. At one boundary at most one of these happens, in this order of priority: the end of a debug step, a breakpoint, a halt request, an interrupt, the exception of an illegal bundle and the halt for an unrepairable fault. A halt of any kind lets the older bundles drain and then reports the core halted. The decision in ID uses only registered state, and the breakpoint addresses are compared with the bundle's address in IF2 and registered with it into ID.
 

@@ -17,6 +17,7 @@
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
+  `include "test_jtag_openocd.svh"
   `include "test_review.svh"
   `include "test_mutant_regs.svh"
   `include "test_fault_common.svh"
@@ -29,6 +30,11 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_irq_common.svh"
+  `include "test_irq_precise.svh"
+  `include "test_irq_loops.svh"
+  `include "test_irq_priority.svh"
+  `include "test_irq_follows_task.svh"
   `include "test_core_debug.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -67,6 +73,7 @@
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)
+  `PG_TEST(jtag_openocd)
   `PG_TEST(r2_merge_ext)
   `PG_TEST(r2_pred_forward)
   `PG_TEST(r2_default_mix)
@@ -106,6 +113,10 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(irq_precise)
+  `PG_TEST(irq_loops)
+  `PG_TEST(irq_priority)
+  `PG_TEST(irq_follows_task)
   `PG_TEST(core_debug)
 
   task automatic run_test(string name);

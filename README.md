@@ -126,7 +126,7 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | CI time | a CI run takes 26 minutes on 8 cores against the aim of ten, mostly the boots with self-test at the maximal build and the mutant runs |
 | walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
 | interrupt controller | not built: `irq_in` reaches no core, and the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`) |
-| debug commands on a core | the core's debug logic is not built, so a core ignores RESUME and STEP and never answers a register access. These commands stay BUSY until `jtag_trst_n` or `rst_n`, breakpoints never halt a core, and STATUS reports PC and halt reason as zero. HALT, STATUS, the breakpoint registers and memory access work |
+| debug commands on a core | the core's debug logic is not built, so a core ignores RESUME and STEP and never answers a register access. These commands stay BUSY until `jtag_trst_n` or `rst_n`, breakpoints never halt a core, and STATUS reports PC and halt reason as zero. HALT, STATUS, the breakpoint registers and memory access work. A core resumed through RESUME keeps state code 9 in STATE and STATUS while it runs, because the coordinator leaves its halted state only on CTRL.START |
 | halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |
 | CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |

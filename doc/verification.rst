@@ -93,7 +93,7 @@ Testbench
 * A host on AXI4-Lite.
 * A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
 * A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
-* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run.
+* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run, and so are ``pg_debug_checker`` and ``pg_debug_tck_checker``. These check the debug handshake on both clocks, the debug initiator's one-beat requests, the count of owed responses, that a response or register answer completes only the command that asked for it, and that register accesses, RESUME and STEP reach only a halted core.
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
 
 At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.

@@ -3,6 +3,7 @@ set core_stages {
   "IF1 fetch"             {u_frontend.u_fetch.* u_frontend.u_ptcm.*}
   "IF2 predecode"         {*.id_*}
   "ID decode"             {*.issue_*}
+  "ID boundary"           {u_frontend.u_boundary.*}
   "RR register read"      {*.ex1_*}
   "EX1 execute"           {*.ex2_*}
   "EX2 accumulate, write" {*.ex3_* u_exec.u_regfile.* u_exec.u_accfile.* u_exec.u_predfile.*}

@@ -9,14 +9,27 @@
   int debug_steps;
   int debug_breakpoints;
 
+  // values forced onto the core's ports, static because a force may not name an automatic variable
+  bit debug_force_write;
+  bit [2:0] debug_force_space;
+  bit [5:0] debug_force_index;
+  bit [31:0] debug_force_wdata;
+  bit [4:0] debug_force_source;
+  bit [9:0] debug_force_address;
+  bit [3:0] debug_force_enable;
+
   // forces change right after a clock edge, so the design samples them at the next one
   task automatic debug_access(bit write, int space, int index, bit [31:0] wdata, output bit [31:0] rdata,
                               output bit error);
     int waited;
-    force dut.g_core[0].u_core.dbg_reg_write = write;
-    force dut.g_core[0].u_core.dbg_reg_space = 3'(space);
-    force dut.g_core[0].u_core.dbg_reg_index = 6'(index);
-    force dut.g_core[0].u_core.dbg_reg_wdata = wdata;
+    debug_force_write = write;
+    debug_force_space = 3'(space);
+    debug_force_index = 6'(index);
+    debug_force_wdata = wdata;
+    force dut.g_core[0].u_core.dbg_reg_write = debug_force_write;
+    force dut.g_core[0].u_core.dbg_reg_space = debug_force_space;
+    force dut.g_core[0].u_core.dbg_reg_index = debug_force_index;
+    force dut.g_core[0].u_core.dbg_reg_wdata = debug_force_wdata;
     force dut.g_core[0].u_core.dbg_reg_valid = 1'b1;
     @(posedge clk);
     #1;
@@ -121,8 +134,10 @@
     bit [9:0] address;
     slot = rng.below(4);
     address = dut.g_core[0].u_core.issue_pc + 10'(rng.below(2) ? 0 : 1 + rng.below(6));
-    force dut.g_core[0].u_core.dbg_bp_addr = {4{address}};
-    force dut.g_core[0].u_core.dbg_bp_enable = 4'(1 << slot);
+    debug_force_address = address;
+    debug_force_enable = 4'(1 << slot);
+    force dut.g_core[0].u_core.dbg_bp_addr = {4{debug_force_address}};
+    force dut.g_core[0].u_core.dbg_bp_enable = debug_force_enable;
     debug_wait_halted(300, halted, issued);
     if (halted && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_BREAKPOINT) begin
       debug_breakpoints++;
@@ -144,7 +159,8 @@
     bit [4:0] source;
     bit taken;
     source = 5'(rng.below(DEBUG_SOURCES));
-    force dut.g_core[0].u_core.irq_source = source;
+    debug_force_source = source;
+    force dut.g_core[0].u_core.irq_source = debug_force_source;
     force dut.g_core[0].u_core.irq_valid = 1'b1;
     waited = 0;
     taken = 0;

@@ -27,6 +27,7 @@ rtl/core/pg_fetch.v
 rtl/core/pg_predecode.v
 rtl/core/pg_operand_hazard.v
 rtl/core/pg_capability.v
+rtl/core/pg_scoreboard.v
 rtl/core/pg_router.v
 rtl/core/pg_decode.v
 rtl/core/pg_boundary.v

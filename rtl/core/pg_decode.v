@@ -140,29 +140,6 @@ module pg_decode #(
   reg                issue_bundle_valid_reg;
   reg [`PG_PC_W-1:0] issue_pc_reg;
 
-  // destination tags of the RR, EX1, EX2 and EX3 stages
-  reg [      NU-1:0] rr_write_reg;
-  reg [      NU-1:0] rr_load_reg;
-  reg [      NU-1:0] rr_multiply_reg;
-  reg [      NU-1:0] rr_predicated_reg;
-  reg [   NU*RW-1:0] rr_index_reg;
-  reg [      NU-1:0] rr_pred_write_reg;
-  reg [   NU*PW-1:0] rr_pred_index_reg;
-  reg [      NU-1:0] ex1_valid_reg;
-  reg [      NU-1:0] ex1_write_reg;
-  reg [      NU-1:0] ex1_load_reg;
-  reg [      NU-1:0] ex1_predicated_reg;
-  reg [   NU*RW-1:0] ex1_index_reg;
-  reg [      NU-1:0] ex1_pred_write_reg;
-  reg [   NU*PW-1:0] ex1_pred_index_reg;
-  reg [      NU-1:0] ex2_valid_reg;
-  reg [      NU-1:0] ex2_write_reg;
-  reg [      NU-1:0] ex2_load_reg;
-  reg [   NU*RW-1:0] ex2_index_reg;
-  reg [      NU-1:0] ex3_valid_reg;
-  reg [      NU-1:0] ex3_write_reg;
-  reg [   NU*RW-1:0] ex3_index_reg;
-
   // control outcome kept over the issue cycles of a split bundle
   reg                kept_branch_reg;
   reg [`PG_PC_W-1:0] kept_target_reg;
@@ -213,96 +190,26 @@ module pg_decode #(
   end
 
   // control operation in slot 0
-  wire    [PW-1:0] ctrl_pred = id_slot_reg[`PG_F_PRED];
+  wire [   PW-1:0] ctrl_pred = id_slot_reg[`PG_F_PRED];
   wire             ctrl_sense = id_slot_reg[`PG_F_PSENSE];
-  wire    [RW-1:0] ctrl_ra = id_slot_reg[`PG_F_RA];
+  wire [   RW-1:0] ctrl_ra = id_slot_reg[`PG_F_RA];
   wire             ctrl_jump = id_ctrl_valid_reg && (id_ctrl_op_reg == `PG_CTRL_JR);
   wire             ctrl_loopr = id_ctrl_valid_reg && (id_ctrl_op_reg == `PG_CTRL_LOOPR);
 
-  reg              pred_busy;
-  reg              register_busy;
-  integer          p;
-
-  always @* begin
-    pred_busy = 1'b0;
-    register_busy = 1'b0;
-    for (p = 0; p < NU; p = p + 1) begin
-      if (rr_pred_write_reg[p] && (rr_pred_index_reg[p*PW+:PW] == ctrl_pred)) begin
-        pred_busy = 1'b1;
-      end
-      if (ex1_pred_write_reg[p] && (ex1_pred_index_reg[p*PW+:PW] == ctrl_pred)) begin
-        pred_busy = 1'b1;
-      end
-      if ((rr_write_reg[p] && (rr_index_reg[p*RW+:RW] == ctrl_ra)) ||
-          (ex1_write_reg[p] && (ex1_index_reg[p*RW+:RW] == ctrl_ra)) ||
-          (ex2_write_reg[p] && (ex2_index_reg[p*RW+:RW] == ctrl_ra)) ||
-          (ex3_write_reg[p] && (ex3_index_reg[p*RW+:RW] == ctrl_ra))) begin
-        register_busy = 1'b1;
-      end
-    end
-    if (ctrl_pred == {PW{1'b0}}) begin
-      pred_busy = 1'b0;
-    end
-  end
-
-  wire register_wait = (ctrl_jump || ctrl_loopr) && register_busy;
-  wire ctrl_stall = id_ctrl_valid_reg && (pred_busy || register_wait);
-  wire ctrl_taken = id_ctrl_valid_reg && (pred_state[ctrl_pred] ^ ctrl_sense);
-
-  assign ctrl_read_addr = ctrl_ra;
-
-  // operand hazards per slot
+  // in-flight destinations and operand hazards
   wire [NU*FW-1:0] slot_forward_a;
   wire [NU*FW-1:0] slot_forward_b;
   wire [   NU-1:0] slot_stall_a;
   wire [   NU-1:0] slot_stall_b;
+  wire [   NU-1:0] rr_load;
+  wire             pred_busy;
+  wire             register_busy;
 
-  genvar s;
-  generate
-    for (s = 0; s < NU; s = s + 1) begin : g_hazard
-      pg_operand_hazard #(
-          .NUM_UNITS(NU)
-      ) u_hazard_a (
-          .read_valid    (id_read_a_valid_reg[s]),
-          .read_index    (id_read_a_index_reg[s*RW+:RW]),
-          .rr_write      (rr_write_reg),
-          .rr_load       (rr_load_reg),
-          .rr_multiply   (rr_multiply_reg),
-          .rr_predicated (rr_predicated_reg),
-          .rr_index      (rr_index_reg),
-          .ex1_write     (ex1_write_reg),
-          .ex1_load      (ex1_load_reg),
-          .ex1_predicated(ex1_predicated_reg),
-          .ex1_index     (ex1_index_reg),
-          .ex2_write     (ex2_write_reg),
-          .ex2_load      (ex2_load_reg),
-          .ex2_index     (ex2_index_reg),
-          .forward       (slot_forward_a[s*FW+:FW]),
-          .stall         (slot_stall_a[s])
-      );
+  wire             register_wait = (ctrl_jump || ctrl_loopr) && register_busy;
+  wire             ctrl_stall = id_ctrl_valid_reg && (pred_busy || register_wait);
+  wire             ctrl_taken = id_ctrl_valid_reg && (pred_state[ctrl_pred] ^ ctrl_sense);
 
-      pg_operand_hazard #(
-          .NUM_UNITS(NU)
-      ) u_hazard_b (
-          .read_valid    (id_read_b_valid_reg[s]),
-          .read_index    (id_read_b_index_reg[s*RW+:RW]),
-          .rr_write      (rr_write_reg),
-          .rr_load       (rr_load_reg),
-          .rr_multiply   (rr_multiply_reg),
-          .rr_predicated (rr_predicated_reg),
-          .rr_index      (rr_index_reg),
-          .ex1_write     (ex1_write_reg),
-          .ex1_load      (ex1_load_reg),
-          .ex1_predicated(ex1_predicated_reg),
-          .ex1_index     (ex1_index_reg),
-          .ex2_write     (ex2_write_reg),
-          .ex2_load      (ex2_load_reg),
-          .ex2_index     (ex2_index_reg),
-          .forward       (slot_forward_b[s*FW+:FW]),
-          .stall         (slot_stall_b[s])
-      );
-    end
-  endgenerate
+  assign ctrl_read_addr = ctrl_ra;
 
   // special registers issued as movi; the call link keeps its class, because it passes no operator
   reg     [NU*32-1:0] slot_immediate;
@@ -358,7 +265,7 @@ module pg_decode #(
                            (slot_word[`PG_F_OP] == `PG_MAC_MACZ) || (slot_word[`PG_F_OP] == `PG_MAC_ACCWR));
       slot_acc_write_index[c*2+:2] = slot_word[`PG_F_ACC];
       // a unit that issued a load cannot write its port in the next issue cycle
-      own_port_stall[c] = rr_load_reg[c] && id_dest_valid_reg[c] && !id_dest_load_reg[c] &&
+      own_port_stall[c] = rr_load[c] && id_dest_valid_reg[c] && !id_dest_load_reg[c] &&
                           id_capable_reg[c*NU+c];
     end
   end
@@ -401,7 +308,7 @@ module pg_decode #(
       .slot_forward_a      (slot_forward_a),
       .slot_forward_b      (slot_forward_b),
       .fmap_path           (fmap_path),
-      .unit_load_previous  (rr_load_reg),
+      .unit_load_previous  (rr_load),
       .unit_select         (unit_select),
       .unit_captured       (unit_captured),
       .slot_capture        (slot_capture),
@@ -509,6 +416,36 @@ module pg_decode #(
     unit_pred_write = unit_pred_write & unit_execute;
   end
 
+  pg_scoreboard #(
+      .NUM_UNITS(NU)
+  ) u_scoreboard (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hold           (hold),
+      .issue_valid    (issue_valid_reg),
+      .unit_write     (unit_write),
+      .unit_load      (unit_load),
+      .unit_multiply  (unit_multiply),
+      .unit_predicated(unit_predicated),
+      .unit_index     (unit_index),
+      .unit_pred_write(unit_pred_write),
+      .unit_pred_index(unit_pred_index),
+      .read_a_valid   (id_read_a_valid_reg),
+      .read_a_index   (id_read_a_index_reg),
+      .read_b_valid   (id_read_b_valid_reg),
+      .read_b_index   (id_read_b_index_reg),
+      .ctrl_pred      (ctrl_pred),
+      .ctrl_ra        (ctrl_ra),
+      .slot_forward_a (slot_forward_a),
+      .slot_forward_b (slot_forward_b),
+      .slot_stall_a   (slot_stall_a),
+      .slot_stall_b   (slot_stall_b),
+      .rr_load        (rr_load),
+      .pred_busy      (pred_busy),
+      .register_busy  (register_busy),
+      .pipeline_empty (pipeline_empty)
+  );
+
   assign frontend_enable = !hold && !external_busy;
   assign id_issue = route_done;
   assign id_move = id_go && (!id_valid_reg || route_done);
@@ -614,58 +551,5 @@ module pg_decode #(
   assign issue_capture      = issue_capture_reg;
   assign issue_captured     = issue_captured_reg;
   assign issue_capture_slot = issue_capture_slot_reg;
-
-  // in-flight destinations
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rr_write_reg       <= {NU{1'b0}};
-      rr_pred_write_reg  <= {NU{1'b0}};
-      ex1_valid_reg      <= {NU{1'b0}};
-      ex1_write_reg      <= {NU{1'b0}};
-      ex1_pred_write_reg <= {NU{1'b0}};
-      ex2_valid_reg      <= {NU{1'b0}};
-      ex2_write_reg      <= {NU{1'b0}};
-      ex3_valid_reg      <= {NU{1'b0}};
-      ex3_write_reg      <= {NU{1'b0}};
-    end else if (!hold) begin
-      rr_write_reg       <= unit_write;
-      rr_pred_write_reg  <= unit_pred_write;
-      ex1_valid_reg      <= issue_valid_reg;
-      ex1_write_reg      <= rr_write_reg;
-      ex1_pred_write_reg <= rr_pred_write_reg;
-      ex2_valid_reg      <= ex1_valid_reg;
-      ex2_write_reg      <= ex1_write_reg;
-      ex3_valid_reg      <= ex2_valid_reg;
-      ex3_write_reg      <= ex2_write_reg & ex2_load_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rr_load_reg  <= {NU{1'b0}};
-      ex1_load_reg <= {NU{1'b0}};
-      ex2_load_reg <= {NU{1'b0}};
-    end else if (!hold) begin
-      rr_load_reg  <= unit_load;
-      ex1_load_reg <= rr_load_reg;
-      ex2_load_reg <= ex1_load_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!hold) begin
-      rr_multiply_reg    <= unit_multiply;
-      rr_predicated_reg  <= unit_predicated;
-      rr_index_reg       <= unit_index;
-      rr_pred_index_reg  <= unit_pred_index;
-      ex1_predicated_reg <= rr_predicated_reg;
-      ex1_index_reg      <= rr_index_reg;
-      ex1_pred_index_reg <= rr_pred_index_reg;
-      ex2_index_reg      <= ex1_index_reg;
-      ex3_index_reg      <= ex2_index_reg;
-    end
-  end
-
-  assign pipeline_empty = !(|{issue_valid_reg, ex1_valid_reg, ex2_valid_reg, ex3_valid_reg});
 
 endmodule

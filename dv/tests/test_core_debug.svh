@@ -3,11 +3,13 @@
   // handler is a bare RETI, so the architectural results still equal the model's.
   localparam int DEBUG_VBASE = 'h3C0;
   localparam int DEBUG_SOURCES = 15;
+  localparam int DEBUG_SPIN = 'h3B8;
 
   int debug_takes;
   int debug_halts;
   int debug_steps;
   int debug_breakpoints;
+  int debug_slot_halts;
 
   // values forced onto the core's ports, static because a force may not name an automatic variable
   bit debug_force_write;
@@ -127,6 +129,8 @@
     check(!error && rdata[9:0] == dut.g_core[0].u_core.dbg_pc,
           $sformatf("control PC reads 0x%08h, dbg_pc %0d", rdata, dut.g_core[0].u_core.dbg_pc));
     if (debug_halts == 1) debug_check_access_rules();
+    debug_access(0, 4, 11, 0, owed, error);
+    if (owed != 0) debug_slot_halts++;
     repeat (rng.below(4)) begin
       debug_access(0, 4, 11, 0, owed, error);
       check(!error && owed <= 2, $sformatf("branches owed reads 0x%08h", owed));
@@ -221,6 +225,7 @@
     debug_halts = 0;
     debug_steps = 0;
     debug_breakpoints = 0;
+    debug_slot_halts = 0;
     one_task_per_core();
     for (int core = 0; core < NUM_CORES; core++) begin
       pg_random_program generator;
@@ -237,6 +242,10 @@
               prog.bundles[index][32*slot+:32] = enc_mfsr(f_rd(op), 0);
           end
         end
+        // three branches to themselves, so every boundary lies in a delay slot, then a HALT
+        while (prog.size() < DEBUG_SPIN) prog.nops(1);
+        repeat (3) void'(prog.add1(enc_br(0)));
+        void'(prog.add1(enc_halt()));
         while (prog.size() < DEBUG_VBASE + 4) prog.nops(1);
         for (int source = 0; source < DEBUG_SOURCES; source++) begin
           void'(prog.add1(enc_reti()));
@@ -272,8 +281,55 @@
     end
     debug_wait_halted(100000, halted, issued);
     check(halted && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_OTHER, "core 0 did not reach its HALT");
-    note($sformatf("core 0: %0d interrupts, %0d halts, %0d steps, %0d breakpoints", debug_takes, debug_halts,
-                   debug_steps, debug_breakpoints));
+
+    // the spin: interrupts are never taken, halts stop in delay slots and steps keep the branches owed
+    debug_access(1, 4, 0, DEBUG_SPIN, rdata, error);
+    debug_pulse_step(0);
+    repeat (3) begin
+      bit [31:0] owed;
+      int waited;
+      repeat (rng.below(20)) @(posedge clk);
+      debug_force_source = 5'(rng.below(DEBUG_SOURCES));
+      force dut.g_core[0].u_core.irq_source = debug_force_source;
+      force dut.g_core[0].u_core.irq_valid = 1'b1;
+      waited = 0;
+      repeat (60) begin
+        @(posedge clk);
+        #1;
+        if (dut.g_core[0].u_core.irq_take === 1'b1) waited++;
+      end
+      force dut.g_core[0].u_core.irq_valid = 1'b0;
+      check(waited == 0, "interrupt taken in the spin of branches");
+      reg_write(core_reg(0, `PG_CORE_CTRL), 32'h2);
+      debug_wait_halted(400, halted, issued);
+      check(halted && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_REQUEST, "spin not halted by CTRL.HALT");
+      debug_access(0, 4, 11, 0, owed, error);
+      check(owed == 2, $sformatf("spin halted with %0d delay slots owed", owed));
+      if (owed != 0) debug_slot_halts++;
+      debug_access(0, 4, 0, 0, rdata, error);
+      check(rdata >= DEBUG_SPIN && rdata < DEBUG_SPIN + 3, $sformatf("spin halted at %0d", rdata));
+      debug_pulse_step(1);
+      debug_wait_halted(200, halted, issued);
+      check(halted && issued == 1 && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_STEP,
+            $sformatf("step in the spin: halted %0d, %0d bundles issued", halted, issued));
+      check(dut.g_core[0].u_core.dbg_pc == 10'(DEBUG_SPIN + (rdata - DEBUG_SPIN + 1) % 3),
+            $sformatf("step from %0d stopped at %0d", rdata, dut.g_core[0].u_core.dbg_pc));
+      debug_pulse_step(0);
+    end
+
+    // a write of PC drops the branches owed
+    reg_write(core_reg(0, `PG_CORE_CTRL), 32'h2);
+    debug_wait_halted(400, halted, issued);
+    debug_access(1, 4, 0, DEBUG_SPIN + 3, rdata, error);
+    debug_access(0, 4, 11, 0, rdata, error);
+    check(rdata == 0, $sformatf("%0d delay slots owed after a write of PC", rdata));
+    debug_pulse_step(0);
+    debug_wait_halted(200, halted, issued);
+    check(halted && issued == 1 && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_OTHER,
+          "the HALT after the spin did not stop the core");
+
+    note($sformatf("core 0: %0d interrupts, %0d halts (%0d in delay slots), %0d steps, %0d breakpoints",
+                   debug_takes, debug_halts, debug_slot_halts, debug_steps, debug_breakpoints));
     check(debug_takes > 0 && debug_halts > 0 && debug_breakpoints > 0, "an event kind never happened");
 
     // EPC and CAUSE of the interrupts are not in the model, so they are checked here and then set

@@ -3,20 +3,35 @@
   // handler is a bare RETI, so the architectural results still equal the model's.
   localparam int DEBUG_VBASE = 'h3C0;
   localparam int DEBUG_SOURCES = 15;
+  localparam int DEBUG_SPIN = 'h3B8;
 
   int debug_takes;
   int debug_halts;
   int debug_steps;
   int debug_breakpoints;
+  int debug_slot_halts;
+
+  // values forced onto the core's ports, static because a force may not name an automatic variable
+  bit debug_force_write;
+  bit [2:0] debug_force_space;
+  bit [5:0] debug_force_index;
+  bit [31:0] debug_force_wdata;
+  bit [4:0] debug_force_source;
+  bit [9:0] debug_force_address;
+  bit [3:0] debug_force_enable;
 
   // forces change right after a clock edge, so the design samples them at the next one
   task automatic debug_access(bit write, int space, int index, bit [31:0] wdata, output bit [31:0] rdata,
                               output bit error);
     int waited;
-    force dut.g_core[0].u_core.dbg_reg_write = write;
-    force dut.g_core[0].u_core.dbg_reg_space = 3'(space);
-    force dut.g_core[0].u_core.dbg_reg_index = 6'(index);
-    force dut.g_core[0].u_core.dbg_reg_wdata = wdata;
+    debug_force_write = write;
+    debug_force_space = 3'(space);
+    debug_force_index = 6'(index);
+    debug_force_wdata = wdata;
+    force dut.g_core[0].u_core.dbg_reg_write = debug_force_write;
+    force dut.g_core[0].u_core.dbg_reg_space = debug_force_space;
+    force dut.g_core[0].u_core.dbg_reg_index = debug_force_index;
+    force dut.g_core[0].u_core.dbg_reg_wdata = debug_force_wdata;
     force dut.g_core[0].u_core.dbg_reg_valid = 1'b1;
     @(posedge clk);
     #1;
@@ -79,6 +94,23 @@
     check(!error && rdata == 32'd1, $sformatf("p0 reads 0x%08h, error %0d", rdata, error));
     debug_access(1, 4, 11, 32'h3, rdata, error);
     check(!error, "write of the branches owed answered with an error");
+    // each space written and read back, then restored
+    for (int space = 0; space < 4; space++) begin
+      bit [31:0] saved;
+      bit [31:0] pattern;
+      int index;
+      index = (space == 0) ? 5 : 3;
+      debug_access(0, space, index, 0, saved, error);
+      pattern = (space == 1) ? {31'd0, !saved[0]} : (space == 3) ? {24'd0, 8'h5A ^ saved[7:0]} : ~saved;
+      debug_access(1, space, index, pattern, rdata, error);
+      check(!error, $sformatf("write of space %0d answered with an error", space));
+      debug_access(0, space, index, 0, rdata, error);
+      check(!error && rdata == pattern, $sformatf("space %0d index %0d reads 0x%08h after writing 0x%08h", space,
+                                                  index, rdata, pattern));
+      debug_access(1, space, index, saved, rdata, error);
+      debug_access(0, space, index, 0, rdata, error);
+      check(rdata == saved, $sformatf("space %0d index %0d not restored", space, index));
+    end
   endtask
 
   // a halt request, up to three steps, then a resume
@@ -97,6 +129,8 @@
     check(!error && rdata[9:0] == dut.g_core[0].u_core.dbg_pc,
           $sformatf("control PC reads 0x%08h, dbg_pc %0d", rdata, dut.g_core[0].u_core.dbg_pc));
     if (debug_halts == 1) debug_check_access_rules();
+    debug_access(0, 4, 11, 0, owed, error);
+    if (owed != 0) debug_slot_halts++;
     repeat (rng.below(4)) begin
       debug_access(0, 4, 11, 0, owed, error);
       check(!error && owed <= 2, $sformatf("branches owed reads 0x%08h", owed));
@@ -108,7 +142,9 @@
       debug_steps++;
       check(issued == 1, $sformatf("step issued %0d bundles", issued));
       debug_access(0, 4, 11, 0, rdata, error);
-      if (owed != 0) check(rdata == owed - 1, $sformatf("branches owed %0d after a step from %0d", rdata, owed));
+      // a stepped taken branch owes two slots of its own
+      if (owed != 0)
+        check(rdata == owed - 1 || rdata == 2, $sformatf("branches owed %0d after a step from %0d", rdata, owed));
     end
     debug_pulse_step(0);
   endtask
@@ -121,8 +157,10 @@
     bit [9:0] address;
     slot = rng.below(4);
     address = dut.g_core[0].u_core.issue_pc + 10'(rng.below(2) ? 0 : 1 + rng.below(6));
-    force dut.g_core[0].u_core.dbg_bp_addr = {4{address}};
-    force dut.g_core[0].u_core.dbg_bp_enable = 4'(1 << slot);
+    debug_force_address = address;
+    debug_force_enable = 4'(1 << slot);
+    force dut.g_core[0].u_core.dbg_bp_addr = {4{debug_force_address}};
+    force dut.g_core[0].u_core.dbg_bp_enable = debug_force_enable;
     debug_wait_halted(300, halted, issued);
     if (halted && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_BREAKPOINT) begin
       debug_breakpoints++;
@@ -144,7 +182,8 @@
     bit [4:0] source;
     bit taken;
     source = 5'(rng.below(DEBUG_SOURCES));
-    force dut.g_core[0].u_core.irq_source = source;
+    debug_force_source = source;
+    force dut.g_core[0].u_core.irq_source = debug_force_source;
     force dut.g_core[0].u_core.irq_valid = 1'b1;
     waited = 0;
     taken = 0;
@@ -186,6 +225,7 @@
     debug_halts = 0;
     debug_steps = 0;
     debug_breakpoints = 0;
+    debug_slot_halts = 0;
     one_task_per_core();
     for (int core = 0; core < NUM_CORES; core++) begin
       pg_random_program generator;
@@ -202,6 +242,10 @@
               prog.bundles[index][32*slot+:32] = enc_mfsr(f_rd(op), 0);
           end
         end
+        // three branches to themselves, so every boundary lies in a delay slot, then a HALT
+        while (prog.size() < DEBUG_SPIN) prog.nops(1);
+        repeat (3) void'(prog.add1(enc_br(0)));
+        void'(prog.add1(enc_halt()));
         while (prog.size() < DEBUG_VBASE + 4) prog.nops(1);
         for (int source = 0; source < DEBUG_SOURCES; source++) begin
           void'(prog.add1(enc_reti()));
@@ -237,8 +281,55 @@
     end
     debug_wait_halted(100000, halted, issued);
     check(halted && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_OTHER, "core 0 did not reach its HALT");
-    note($sformatf("core 0: %0d interrupts, %0d halts, %0d steps, %0d breakpoints", debug_takes, debug_halts,
-                   debug_steps, debug_breakpoints));
+
+    // the spin: interrupts are never taken, halts stop in delay slots and steps keep the branches owed
+    debug_access(1, 4, 0, DEBUG_SPIN, rdata, error);
+    debug_pulse_step(0);
+    repeat (3) begin
+      bit [31:0] owed;
+      int waited;
+      repeat (rng.below(20)) @(posedge clk);
+      debug_force_source = 5'(rng.below(DEBUG_SOURCES));
+      force dut.g_core[0].u_core.irq_source = debug_force_source;
+      force dut.g_core[0].u_core.irq_valid = 1'b1;
+      waited = 0;
+      repeat (60) begin
+        @(posedge clk);
+        #1;
+        if (dut.g_core[0].u_core.irq_take === 1'b1) waited++;
+      end
+      force dut.g_core[0].u_core.irq_valid = 1'b0;
+      check(waited == 0, "interrupt taken in the spin of branches");
+      reg_write(core_reg(0, `PG_CORE_CTRL), 32'h2);
+      debug_wait_halted(400, halted, issued);
+      check(halted && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_REQUEST, "spin not halted by CTRL.HALT");
+      debug_access(0, 4, 11, 0, owed, error);
+      check(owed == 2, $sformatf("spin halted with %0d delay slots owed", owed));
+      if (owed != 0) debug_slot_halts++;
+      debug_access(0, 4, 0, 0, rdata, error);
+      check(rdata >= DEBUG_SPIN && rdata < DEBUG_SPIN + 3, $sformatf("spin halted at %0d", rdata));
+      debug_pulse_step(1);
+      debug_wait_halted(200, halted, issued);
+      check(halted && issued == 1 && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_STEP,
+            $sformatf("step in the spin: halted %0d, %0d bundles issued", halted, issued));
+      check(dut.g_core[0].u_core.dbg_pc == 10'(DEBUG_SPIN + (rdata - DEBUG_SPIN + 1) % 3),
+            $sformatf("step from %0d stopped at %0d", rdata, dut.g_core[0].u_core.dbg_pc));
+      debug_pulse_step(0);
+    end
+
+    // a write of PC drops the branches owed
+    reg_write(core_reg(0, `PG_CORE_CTRL), 32'h2);
+    debug_wait_halted(400, halted, issued);
+    debug_access(1, 4, 0, DEBUG_SPIN + 3, rdata, error);
+    debug_access(0, 4, 11, 0, rdata, error);
+    check(rdata == 0, $sformatf("%0d delay slots owed after a write of PC", rdata));
+    debug_pulse_step(0);
+    debug_wait_halted(200, halted, issued);
+    check(halted && issued == 1 && dut.g_core[0].u_core.dbg_halt_reason == `PG_HALT_OTHER,
+          "the HALT after the spin did not stop the core");
+
+    note($sformatf("core 0: %0d interrupts, %0d halts (%0d in delay slots), %0d steps, %0d breakpoints",
+                   debug_takes, debug_halts, debug_slot_halts, debug_steps, debug_breakpoints));
     check(debug_takes > 0 && debug_halts > 0 && debug_breakpoints > 0, "an event kind never happened");
 
     // EPC and CAUSE of the interrupts are not in the model, so they are checked here and then set

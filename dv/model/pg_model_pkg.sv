@@ -268,6 +268,7 @@ package pg_model_pkg;
     protected bit slot_unknown;
 
     `include "pg_model_repair.svh"
+    `include "pg_model_debug.svh"
 
     function new(int cores, int units, int registers, logic [191:0] ops);
       bit use_default;
@@ -518,6 +519,7 @@ package pg_model_pkg;
           end
           CTRL_HALT: begin
             halt_core(core);
+            pc[core] = loop_next(core, address);
             return;
           end
           default: ;

@@ -101,6 +101,21 @@ module pg_jtag_probe #(
     clock_tms(1'b0);
   endtask
 
+  // a data register longer than 64 bits, as the debug access register
+  task automatic shift_dr_wide(input bit [127:0] data_in, input int length, output bit [127:0] data_out);
+    bit bit_out;
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+    clock_tms(1'b0);
+    data_out = '0;
+    for (int index = 0; index < length; index++) begin
+      clock_bit(index == length - 1, data_in[index], bit_out);
+      data_out[index] = bit_out;
+    end
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+  endtask
+
   // enter Shift-DR and shift part of the register without leaving the state
   task automatic shift_dr_partial(input bit [63:0] data_in, input int length, output bit [63:0] data_out);
     bit bit_out;

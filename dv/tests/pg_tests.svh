@@ -28,6 +28,9 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_debug_common.svh"
+  `include "test_debug.svh"
+  `include "test_host_halt.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -103,6 +106,10 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(debug_halt_step)
+  `PG_TEST(jtag_reset_debug_access)
+  `PG_TEST(debug_rst_n)
+  `PG_TEST(host_halt_start)
 
   task automatic run_test(string name);
     #1;

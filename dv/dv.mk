@@ -23,7 +23,7 @@ DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NU
 # runs: directed tests on seed 1, random programs on several seeds, and the design-review
 # cases of dv/tests/review_tests.txt (test, configurations, finding) on the configurations listed there
 DV_TESTS := smoke isa_alu isa_shift isa_mac isa_mem isa_ctrl isa_illegal fwd cmp_branch bank ecc multicore \
-  axi_err host jtag reset boot_cycles
+  axi_err host jtag reset boot_cycles debug_halt_step jtag_reset_debug_access debug_rst_n host_halt_start
 DV_RANDOM_SEEDS := 1 2 3
 # random programs under random repairable fault sets: odd seeds reroute and split, even seeds delay only
 DV_FAULT_SEEDS := 1 2 3 4

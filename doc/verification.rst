@@ -10,7 +10,7 @@ The model executes each core bundle by bundle with the semantics of :doc:`isa`: 
 
 For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
 
-The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. Interrupts and the self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
+The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. For the debug port the model holds the interrupt mask, the breakpoints and the fallback marks that the debug module writes, reads and writes a halted core's register spaces, and performs the debug module's memory accesses with the host's rights. Where a core halts is observed from the design: the testbench steps the model over the bundles the core issued (``issue_pc``), checks each against the model's next bundle and against the enabled breakpoints, and then compares the stop with the debug module's STATUS. Interrupts and the self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
 
 Invariants
 ----------
@@ -380,17 +380,25 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - not written yet, the socket is not written
    * - ``jtag_reset_debug_access``
-     - TAP reset during a backpressured debug memory read, then a register read
+     - a debug MEM_READ of external memory under a read latency of 3,000 cycles and 15% ready on every AXI channel, ``jtag_trst_n`` pulsed once the read has reached the AXI4 manager. Every capture before the read's response is BUSY, and the next REG_READ returns the model's register value, not the memory word
      - DR-15
-     - not written yet, debug module not built
+     - known failure at the four builds, debug module not built
    * - ``debug_halt_step``
-     - halt, step, breakpoints and register access
+     - breakpoints before boot, REG_READ, REG_WRITE, RESUME and STEP refused while boot runs, a breakpoint before a taken branch, single steps over the branch, both delay slots and the target, a breakpoint in a delay slot, RESUME past a breakpoint, a breakpoint on a split bundle and a step over it (one issue pulse, both loads written), four breakpoints enabled and disabled, HALT inside delay slots and HALT of a halted core, ERROR for a running core, a bad index or space, a core that is not built, an idle core and OP 11 to 15, and memory access to data TCMs, the defect record, a halted and a running core's program TCM and marks, external memory and the register block with FW_INFO initiator 17. Every space is read against the model at each stop and written, and the program then runs on the written registers and loop state to its HALT operation and is compared as a whole
      -
-     - not written yet, debug module not built
+     - known failure at the four builds, debug module not built
+   * - ``debug_rst_n``
+     - ``rst_n`` alone while a debug MEM_READ is owed: captures BUSY during the reset and a command refused by it, a STATUS command right after release, and every breakpoint of two cores cleared
+     -
+     - known failure at the four builds, debug module not built
+   * - ``host_halt_start``
+     - CTRL.HALT of core 0 at twelve phases, alternately in a spin of three branches (every boundary in delay slots) and in a loop over a split bundle, each followed by START at a new ENTRY, START ignored while running, and host writes into the running core's program TCM and marks (refused, FW_INFO initiator 16) and into the halted core's (SLVERR for one word). The model follows the issued bundles at every halt, and the program ends at its HALT operation and is compared as a whole
+     -
+     - known failure at the four builds: CTRL.HALT does not stop a core in the spin, and STATE keeps code 9 after START
    * - ``reset`` (``reset_clk_domain``, ``reset_tap_domain``)
      - ``rst_n`` while the programs load and while they store to external memory, each followed by an access in the first cycle after release, and ``jtag_trst_n`` in mid-shift while the cores run, followed at once by a full IDCODE shift
      -
-     - passes at the four builds. A TAP reset during a debug access is not tested, because the debug module is not built
+     - passes at the four builds. A TAP reset during a debug access is tested by ``jtag_reset_debug_access``
 
 Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). The stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
 

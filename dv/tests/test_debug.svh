@@ -160,7 +160,7 @@
     dbg_check_breakpoints(0, "before boot");
 
     // register access and stepping are refused while boot runs; a slow memory keeps it running
-    u_mem.set_latency(600, 800);
+    u_mem.set_latency(2000, 2400);
     debug_boot_start();
     dbg_expect_error(`PG_DBG_OP_REG_READ, dbg_reg_addr(0, `PG_DBG_SPACE_GPR, 1), 32'h0, "REG_READ while boot runs");
     dbg_expect_error(`PG_DBG_OP_REG_WRITE, dbg_reg_addr(0, `PG_DBG_SPACE_GPR, 1), 32'h5, "REG_WRITE while boot runs");

@@ -3,7 +3,7 @@
   // the bundles the core issued (issue_pc of the retire monitor's nets), and the boundary where
   // the core stopped is checked against the breakpoint and step rules.
 
-  localparam bit [3:0] IR_DEBUG = 4'b1000;
+  localparam bit [3:0] DBG_IR_DEBUG = 4'b1000;
   localparam int DBG_POLLS = 64;
   localparam int DBG_HALT_POLLS = 200;
 
@@ -38,7 +38,7 @@
 
   task automatic dbg_select();
     bit [3:0] captured;
-    u_jtag.shift_ir(IR_DEBUG, captured);
+    u_jtag.shift_ir(DBG_IR_DEBUG, captured);
     check(captured == 4'b0001, $sformatf("Capture-IR gave %04b selecting DEBUG", captured));
   endtask
 

@@ -191,7 +191,7 @@
                                                   model.pc[0], dbg_at_target));
     debug_step("step over the branch target", ok);
     if (!ok) return;
-    dbg_compare_registers(0, 1, "after the steps");
+    dbg_compare_registers(0, 0, "after the steps");
 
     // back to the branch by a PC write; a breakpoint in the second delay slot stops the resume,
     // and the first bundle after RESUME passes breakpoint 0
@@ -247,7 +247,7 @@
     dbg_expect_ok(`PG_DBG_OP_HALT, dbg_core_addr(0), 32'h0, "HALT of a halted core");
     check(issued_pcs[0].size() == 0, "HALT of a halted core issued bundles");
     dbg_check_halt(0, `PG_HALT_REQUEST, 0, "after a second HALT");
-    dbg_compare_registers(0, 1, "halted in the spin");
+    dbg_compare_registers(0, 0, "halted in the spin");
 
     debug_error_cases_halted();
     dbg_check_breakpoints(0, "after the ERROR cases");
@@ -337,6 +337,10 @@
           $sformatf("capture of the scan from cycle %0d not BUSY while the aborted read was still owed (answered at %0d)",
                     dbg_last_capture_cycle, dbg_read_answered_cycle));
     check(busy_scans > 0, "no BUSY capture after the TAP reset while the aborted read was owed");
+    check(captured.status == `PG_DBG_OK && captured.op == `PG_DBG_OP_NOP && captured.result == '0,
+          $sformatf("first capture after the TAP reset: STATUS %0d OP %0d RESULT 0x%08h, expected OK, OP 0 and zero",
+                    captured.status, captured.op, captured.result));
+    check(captured.result != stale, "the aborted read's word reached the capture");
     note($sformatf("%0d BUSY captures after the TAP reset, read answered at cycle %0d", busy_scans,
                    dbg_read_answered_cycle));
     u_mem.set_latency(2, 2);
@@ -386,6 +390,15 @@
     u_mem.clear_log();
     u_mem.set_latency(2, 2);
     model.debug_reset();
+
+    // the aborted read ends with ERROR once the clock side is idle again
+    for (int polls = 0; polls < DBG_POLLS; polls++) begin
+      dbg_scan(`PG_DBG_OP_NOP, 32'h0, 32'h0, captured);
+      if (captured.status != `PG_DBG_BUSY) break;
+    end
+    check(captured.status == `PG_DBG_ERROR && captured.op == `PG_DBG_OP_MEM_READ && captured.result == '0,
+          $sformatf("after the main reset: STATUS %0d OP %0d RESULT 0x%08h, expected the aborted MEM_READ with ERROR",
+                    captured.status, captured.op, captured.result));
 
     // a command right after the release is taken once the clock side is idle
     dbg_expect(`PG_DBG_OP_STATUS, dbg_core_addr(0), 32'h0, `PG_DBG_OK, "STATUS after the main reset", result);

@@ -96,6 +96,10 @@
       return;
     end
     check(captured.op == op, $sformatf("debug OP %0d ADDR 0x%08h: capture reports OP %0d", op, addr, captured.op));
+    if (captured.status == `PG_DBG_ERROR || !(op inside {`PG_DBG_OP_NOP, `PG_DBG_OP_STATUS, `PG_DBG_OP_REG_READ,
+                                                         `PG_DBG_OP_MEM_READ, `PG_DBG_OP_BP_READ}))
+      check(captured.result == '0, $sformatf("debug OP %0d ADDR 0x%08h ended with STATUS %0d and RESULT 0x%08h, expected zero",
+                                             op, addr, captured.status, captured.result));
     status = captured.status;
     result = captured.result;
     dbg_last = captured;

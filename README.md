@@ -123,7 +123,7 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
 | interrupt controller, debug module | not built: `irq_in` reaches no core, the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`), and the TAP's DEBUG instruction has no effect |
 | halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |
-| CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |
+| CORE CTRL START and HALT | `host_halt_start` fails at the four builds: CTRL.HALT does not stop a core whose every boundary lies in delay slots, and STATE keeps state code 9 after START (listed in `dv/known_failures.txt`) |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | self-test start | the self-test unit accepts a start while its core runs, and no assertion checks the halted rule |
 | engine at basic-block entries | loop bodies are rebound for the conservative case, but branch targets and a load read at distance three by the third bundle of a block are left to the router |

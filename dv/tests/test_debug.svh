@@ -154,7 +154,7 @@
     debug_boot_prepare(ok);
     if (!ok) return;
     dbg_bp_write(0, 0, dbg_at_branch, 1);
-    dbg_bp_write(0, 1, dbg_at_branch + 2, 0);
+    dbg_bp_write(0, 1, dbg_at_branch + 2, 1);
     dbg_bp_write(0, 2, dbg_at_split, 1);
     dbg_bp_write(0, 3, dbg_at_spin + 1, 0);
     dbg_check_breakpoints(0, "before boot");
@@ -182,6 +182,7 @@
     debug_step("step over the branch", ok);
     if (!ok) return;
     dbg_compare_registers(0, 0, "in the first delay slot");
+    // this step ends before breakpoint 1 and reports the step
     debug_step("step over the first delay slot", ok);
     if (!ok) return;
     dbg_compare_registers(0, 0, "in the second delay slot");
@@ -193,10 +194,9 @@
     if (!ok) return;
     dbg_compare_registers(0, 0, "after the steps");
 
-    // back to the branch by a PC write; a breakpoint in the second delay slot stops the resume,
+    // back to the branch by a PC write; breakpoint 1 in the second delay slot stops the resume,
     // and the first bundle after RESUME passes breakpoint 0
     dbg_write_register(0, `PG_DBG_SPACE_CTRL, `PG_DBG_CTRL_PC, 32'(dbg_at_branch), "PC back to the branch");
-    dbg_bp_write(0, 1, dbg_at_branch + 2, 1);
     debug_resume("resume from the branch");
     debug_stop(`PG_HALT_BREAKPOINT, 1, 1, "breakpoint 1 in a delay slot", issued, ok);
     if (!ok) return;

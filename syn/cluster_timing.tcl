@@ -24,11 +24,14 @@ lappend units \
   "AXI4 manager"         {u_axi_mgr.*} {} \
   "host port"            {u_host.*} {} \
   "register block"       {u_regs.*} {} \
+  "interrupt controller" {u_irq.*} {} \
   "coordinator"          {u_coord.*} {} \
   "transfer controllers" {g_core*.u_xfer.*} {} \
   "repair ports"         {g_core*.u_repair_port.*} {} \
   "engines"              {g_core*.u_engine.*} {} \
-  "TAP"                  {u_tap.*} {}
+  "TAP"                  {u_tap.*} {} \
+  "debug, TCK side"      {u_debug_tck.*} {} \
+  "debug, clk side"      {u_debug.*} {}
 
 proc unit_cells {patterns excluded} {
   set cells {}

@@ -13,6 +13,7 @@
   `include "test_axi_err.svh"
   `include "test_host.svh"
   `include "test_jtag.svh"
+  `include "test_debug_bringup.svh"
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
@@ -28,6 +29,7 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_core_debug.svh"
   `include "test_debug_common.svh"
   `include "test_debug.svh"
   `include "test_host_halt.svh"
@@ -64,6 +66,7 @@
   `PG_TEST(axi_err)
   `PG_TEST(host)
   `PG_TEST(jtag)
+  `PG_TEST(debug_bringup)
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)
@@ -106,6 +109,7 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(core_debug)
   `PG_TEST(debug_halt_step)
   `PG_TEST(jtag_reset_debug_access)
   `PG_TEST(debug_rst_n)

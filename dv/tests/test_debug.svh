@@ -210,7 +210,9 @@
     if (!ok) return;
     debug_step("step over the split bundle", ok);
     if (!ok) return;
-    dbg_compare_registers(0, 1, "after the split bundle");
+    dbg_compare_register(0, `PG_DBG_SPACE_GPR, 20, "first load of the stepped split bundle");
+    dbg_compare_register(0, `PG_DBG_SPACE_GPR, 21, "second load of the stepped split bundle");
+    dbg_compare_registers(0, 0, "after the split bundle");
 
     // breakpoints 0 to 2 disabled, breakpoint 3 enabled inside the spin
     dbg_bp_write(0, 0, dbg_at_branch, 0);
@@ -259,7 +261,7 @@
     debug_resume("resume at the exit");
     debug_stop(`PG_HALT_OTHER, 0, 1, "HALT operation at the end", issued, ok);
     if (!ok) return;
-    dbg_compare_registers(0, 1, "after the exit");
+    dbg_compare_registers(0, 0, "after the exit");
     compare_all();
   endtask
 

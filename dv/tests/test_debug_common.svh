@@ -253,6 +253,17 @@
                                 spaces.size()));
   endtask
 
+  task automatic dbg_compare_register(int core, int space, int index, string when);
+    bit [31:0] result;
+    bit [31:0] expected;
+    bit known;
+    void'(model.debug_reg_read(core, space, index, expected, known));
+    dbg_expect(`PG_DBG_OP_REG_READ, dbg_reg_addr(core, space, index), 32'h0, `PG_DBG_OK, when, result);
+    if (known)
+      check(result == expected, $sformatf("%s: core %0d space %0d index %0d reads 0x%08h, model 0x%08h", when, core,
+                                          space, index, result, expected));
+  endtask
+
   // A register write of the debug module, applied to the model. The core writes through unit
   // 0's write ports, which the retire monitor may see: such an entry must carry the written
   // value and is taken off the observed sequence, because it is no program write.

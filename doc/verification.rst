@@ -390,19 +390,19 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``jtag_reset_debug_access``
      - a debug MEM_READ of external memory under a read latency of 3,000 cycles and 15% ready on every AXI channel, ``jtag_trst_n`` pulsed once the read has reached the AXI4 manager. Every capture before the read's response is BUSY, and the next REG_READ returns the model's register value, not the memory word
      - DR-15
-     - known failure at the four builds, debug module not built
+     - passes at the four builds
    * - ``debug_halt_step``
      - breakpoints before boot, REG_READ, REG_WRITE, RESUME and STEP refused while boot runs, a breakpoint before a taken branch, single steps over the branch, both delay slots and the target (one of them ending before an enabled breakpoint, which reports the step), a breakpoint in a delay slot, RESUME past a breakpoint, a breakpoint on a split bundle and a step over it (one issue pulse, both loads written), four breakpoints enabled and disabled, HALT inside delay slots and HALT of a halted core, ERROR for a running core, a bad index or space, a core that is not built, an idle core and OP 11 to 15, and memory access to data TCMs, the defect record, a halted and a running core's program TCM and marks, external memory and the register block with FW_INFO initiator 17. Every space is read against the model at each stop and written, and the program then runs on the written registers and loop state to its HALT operation and is compared as a whole
      -
-     - known failure at the four builds, debug module not built
+     - known failure at the four builds: STATUS of a core resumed by RESUME reports state code 9 while the core runs. Every other check passes
    * - ``debug_rst_n``
-     - ``rst_n`` alone while a debug MEM_READ is owed: captures BUSY during the reset and a command refused by it, a STATUS command right after release, and every breakpoint of two cores cleared
+     - ``rst_n`` alone while a debug MEM_READ is owed: captures BUSY during the reset and a command refused by it, a STATUS command right after release, and every breakpoint of two cores cleared, and the aborted command then reported with ERROR
      -
-     - known failure at the four builds, debug module not built
+     - passes at the four builds
    * - ``host_halt_start``
      - CTRL.HALT of core 0 at twelve phases, alternately in a spin of three branches (every boundary in delay slots) and in a loop over a split bundle, each followed by START at a new ENTRY, START ignored while running, and host writes into the running core's program TCM and marks (refused, FW_INFO initiator 16) and into the halted core's (SLVERR for one word). The model follows the issued bundles at every halt, and the program ends at its HALT operation and is compared as a whole
      -
-     - known failure at the four builds: CTRL.HALT does not stop a core in the spin, and STATE keeps code 9 after START
+     - known failure at the four builds: the first STATE read that shows bit 5 can still hold state code 8, a few cycles before code 9. Every halt, in the spin and in the split loop, matches the model
    * - ``reset`` (``reset_clk_domain``, ``reset_tap_domain``)
      - ``rst_n`` while the programs load and while they store to external memory, each followed by an access in the first cycle after release, and ``jtag_trst_n`` in mid-shift while the cores run, followed at once by a full IDCODE shift
      -

@@ -1,7 +1,5 @@
-    // Debug view of the cores: the state that the debug module reads and writes in a halted
-    // core, breakpoints, fallback marks written by the debug module, and its memory accesses.
-    // Where the core halts is not decided here. The test steps the model over the bundles the
-    // hardware issued and checks the boundary against the rules of the debug port.
+    // Debug view of the cores. Where a core halts is not decided here: the testbench steps the
+    // model over the bundles the core issued and checks the boundary against the debug rules.
 
     bit interrupt_mask[MAX_CORES];
     bit [31:0] breakpoint[MAX_CORES][`PG_NUM_BREAKPOINTS];

@@ -1,6 +1,3 @@
-  // Halt, step, breakpoints, register and memory access through the debug module, checked
-  // against the model at every stop.
-
   // a stop of core 0 after a RESUME or STEP: the model follows the issued bundles
   task automatic debug_stop(int reason, int breakpoint_index, bit from_halted, string when, output int issued,
                             output bit ok);

@@ -1,7 +1,4 @@
-  // Debug access register through the JTAG probe, and the model kept in step with a core that
-  // the debug module or the host halts. Expected values come from the model: it is stepped over
-  // the bundles the core issued (issue_pc of the retire monitor's nets), and the boundary where
-  // the core stopped is checked against the breakpoint and step rules.
+  // debug access register
 
   localparam bit [3:0] DBG_IR_DEBUG = 4'b1000;
   localparam int DBG_POLLS = 64;

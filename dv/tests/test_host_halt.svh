@@ -1,7 +1,3 @@
-  // CORE_k CTRL.HALT and START from the host on core 0 of the debug program: halts inside the
-  // spin, where every boundary lies in delay slots, halts in a loop over a split bundle, START
-  // at ENTRY after each, and host writes into the running and the halted core's program TCM.
-
   task automatic host_halt(string when, output bit ok);
     reg_write(core_reg(0, `PG_CORE_CTRL), 32'h2);
     host_wait_halted(when, ok);

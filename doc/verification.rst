@@ -394,7 +394,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``debug_halt_step``
      - breakpoints before boot, REG_READ, REG_WRITE, RESUME and STEP refused while boot runs, a breakpoint before a taken branch, single steps over the branch, both delay slots and the target (one of them ending before an enabled breakpoint, which reports the step), a breakpoint in a delay slot, RESUME past a breakpoint, a breakpoint on a split bundle and a step over it (one issue pulse, both loads written), four breakpoints enabled and disabled, HALT inside delay slots and HALT of a halted core, ERROR for a running core, a bad index or space, a core that is not built, an idle core and OP 11 to 15, and memory access to data TCMs, the defect record, a halted and a running core's program TCM and marks, external memory and the register block with FW_INFO initiator 17. Every space is read against the model at each stop and written, and the program then runs on the written registers and loop state to its HALT operation and is compared as a whole
      -
-     - known failure at the four builds: STATUS of a core resumed by RESUME reports state code 9 while the core runs. Every other check passes
+     - passes at the four builds
    * - ``debug_rst_n``
      - ``rst_n`` alone while a debug MEM_READ is owed: captures BUSY during the reset and a command refused by it, a STATUS command right after release, and every breakpoint of two cores cleared, and the aborted command then reported with ERROR
      -

@@ -15,6 +15,9 @@ module pg_jtag_probe #(
   localparam bit [3:0] IR_BYPASS = 4'b1111;
   localparam int IR_LENGTH = 4;
 
+  // half period of TCK, shortened by tests that scan a lot
+  realtime tck_half = TCK_HALF;
+
   logic tdo_at_rise;
   bit   rise_seen = 0;
   bit   unknown_reported = 0;
@@ -25,7 +28,7 @@ module pg_jtag_probe #(
     jtag_tms = 1'b1;
     jtag_tdi = 1'b0;
     jtag_trst_n = 1'b0;
-    #(2 * TCK_HALF);
+    #(2 * tck_half);
     jtag_trst_n = 1'b1;
   end
 
@@ -33,14 +36,14 @@ module pg_jtag_probe #(
   task automatic clock_bit(input bit tms_value, input bit tdi_value, output bit tdo_value);
     jtag_tms = tms_value;
     jtag_tdi = tdi_value;
-    #(TCK_HALF);
+    #(tck_half);
     if ($isunknown(jtag_tdo) && !unknown_reported) begin
       fail("jtag: tdo unknown at a rising edge of tck");
       unknown_reported = 1;
     end
     tdo_value = (jtag_tdo === 1'b1);
     jtag_tck = 1'b1;
-    #(TCK_HALF);
+    #(tck_half);
     jtag_tck = 1'b0;
   endtask
 
@@ -57,15 +60,15 @@ module pg_jtag_probe #(
 
   task automatic reset_by_trst();
     jtag_trst_n = 1'b0;
-    #(2 * TCK_HALF);
+    #(2 * tck_half);
     jtag_trst_n = 1'b1;
-    #(TCK_HALF);
+    #(tck_half);
     clock_tms(1'b0);
   endtask
 
   task automatic pulse_trst();
     jtag_trst_n = 1'b0;
-    #(2 * TCK_HALF);
+    #(2 * tck_half);
     jtag_trst_n = 1'b1;
   endtask
 

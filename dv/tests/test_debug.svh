@@ -331,8 +331,9 @@
       busy_scans++;
     end
     check(captured.status != `PG_DBG_BUSY, "captures still BUSY 40 scans after the TAP reset");
-    // Capture-DR comes two TCK periods (16 cycles) after the scan starts
-    check(dbg_read_answered_cycle != 0 && dbg_read_answered_cycle < dbg_last_capture_cycle + 16,
+    // Capture-DR comes two and a half TCK periods after the scan starts, so two are a safe margin
+    check(dbg_read_answered_cycle != 0 &&
+          dbg_read_answered_cycle < dbg_last_capture_cycle + longint'(4 * u_jtag.tck_half / 2.5ns),
           $sformatf("capture of the scan from cycle %0d not BUSY while the aborted read was still owed (answered at %0d)",
                     dbg_last_capture_cycle, dbg_read_answered_cycle));
     check(busy_scans > 0, "no BUSY capture after the TAP reset while the aborted read was owed");

@@ -43,6 +43,7 @@
   task automatic dbg_open(output bit ok);
     bit [1:0] status;
     bit [31:0] result;
+    u_jtag.tck_half = 5ns;
     u_jtag.reset_by_tms();
     dbg_select();
     dbg_run(`PG_DBG_OP_NOP, 32'h0, 32'h0, status, result);

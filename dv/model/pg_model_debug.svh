@@ -1,7 +1,7 @@
-    // Debug view of the cores. Where a core halts is not decided here: the testbench steps the
-    // model over the bundles the core issued and checks the boundary against the debug rules.
+    // Debug view of the cores, beside the interrupt mask of the interrupt model. Where a core
+    // halts is not decided here: the testbench steps the model over the bundles the core issued
+    // and checks the boundary against the debug rules.
 
-    bit interrupt_mask[MAX_CORES];
     bit [31:0] breakpoint[MAX_CORES][`PG_NUM_BREAKPOINTS];
     bit fallback_mark[MAX_CORES][PTCM_DEPTH];
     bit fallback_mark_known[MAX_CORES][PTCM_DEPTH];
@@ -50,7 +50,6 @@
     // START at ENTRY: no branch owed and the mask clear, loops, EPC and CAUSE kept
     function void debug_start(int core);
       start_core(core, entry[core]);
-      interrupt_mask[core] = 1'b0;
     endfunction
 
     function bit debug_index_valid(int space, int index);
@@ -97,7 +96,7 @@
             int'(`PG_DBG_CTRL_L1_COUNT): value = 32'(loop_count[core][1] & 'hFFFF);
             int'(`PG_DBG_CTRL_EPC): value = 32'(epc[core]);
             int'(`PG_DBG_CTRL_CAUSE): value = 32'(cause[core]);
-            int'(`PG_DBG_CTRL_IMASK): value = 32'(interrupt_mask[core]);
+            int'(`PG_DBG_CTRL_IMASK): value = 32'(irq_mask[core]);
             default: value = 32'(branches_owed(core));
           endcase
       endcase
@@ -125,6 +124,7 @@
               pc[core] = int'(value[9:0]);
               branch_target[core].delete();
               branch_remaining[core].delete();
+              branch_reti[core].delete();
             end
             int'(`PG_DBG_CTRL_LOOP_ON): begin
               loop_active[core][0] = value[0];
@@ -138,7 +138,7 @@
             int'(`PG_DBG_CTRL_L1_COUNT): loop_count[core][1] = int'(value[15:0]);
             int'(`PG_DBG_CTRL_EPC): epc[core] = int'(value[9:0]);
             int'(`PG_DBG_CTRL_CAUSE): cause[core] = int'(value[3:0]);
-            int'(`PG_DBG_CTRL_IMASK): interrupt_mask[core] = value[0];
+            int'(`PG_DBG_CTRL_IMASK): irq_mask[core] = value[0];
             default: ;
           endcase
       endcase

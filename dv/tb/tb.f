@@ -11,7 +11,9 @@ dv/tests/cases/pg_kernel_pkg.sv
 dv/tb/pg_axi_mem.sv
 dv/tb/pg_axil_host.sv
 dv/tb/pg_jtag_probe.sv
+dv/tb/pg_remote_bitbang.c
 dv/tb/pg_retire_monitor.sv
+dv/tb/pg_irq_monitor.sv
 dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
 dv/checkers/pg_boundary_checker.sv

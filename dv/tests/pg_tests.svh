@@ -17,6 +17,7 @@
   `include "test_reset.svh"
   `include "test_random.svh"
   `include "test_boot_cycles.svh"
+  `include "test_jtag_openocd.svh"
   `include "test_review.svh"
   `include "test_mutant_regs.svh"
   `include "test_fault_common.svh"
@@ -29,6 +30,11 @@
   `include "test_boot_repair_faults.svh"
   `include "test_boot_repair_engine.svh"
   `include "test_firewall.svh"
+  `include "test_irq_common.svh"
+  `include "test_irq_precise.svh"
+  `include "test_irq_loops.svh"
+  `include "test_irq_priority.svh"
+  `include "test_irq_follows_task.svh"
   `include "test_core_debug.svh"
   `include "test_debug_common.svh"
   `include "test_debug.svh"
@@ -70,6 +76,7 @@
   `PG_TEST(reset)
   `PG_TEST(random)
   `PG_TEST(boot_cycles)
+  `PG_TEST(jtag_openocd)
   `PG_TEST(r2_merge_ext)
   `PG_TEST(r2_pred_forward)
   `PG_TEST(r2_default_mix)
@@ -109,6 +116,10 @@
   `PG_TEST(boot_master_stall)
   `PG_TEST(boot_all_declined)
   `PG_TEST(firewall)
+  `PG_TEST(irq_precise)
+  `PG_TEST(irq_loops)
+  `PG_TEST(irq_priority)
+  `PG_TEST(irq_follows_task)
   `PG_TEST(core_debug)
   `PG_TEST(debug_halt_step)
   `PG_TEST(jtag_reset_debug_access)

@@ -426,7 +426,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``host_halt_start``
      - CTRL.HALT of core 0 at twelve phases, alternately in a spin of three branches (every boundary in delay slots) and in a loop over a split bundle, each followed by START at a new ENTRY, START ignored while running, and host writes into the running core's program TCM and marks (refused, FW_INFO initiator 16) and into the halted core's (SLVERR for one word). The model follows the issued bundles at every halt, and the program ends at its HALT operation and is compared as a whole
      -
-     - known failure at the four builds: the first STATE read that shows bit 5 can still hold state code 8, a few cycles before code 9. Every halt, in the spin and in the split loop, matches the model
+     - passes at the four builds, with six of the twelve halts in the spin and six in the split loop at each
    * - ``reset`` (``reset_clk_domain``, ``reset_tap_domain``)
      - ``rst_n`` while the programs load and while they store to external memory, each followed by an access in the first cycle after release, and ``jtag_trst_n`` in mid-shift while the cores run, followed at once by a full IDCODE shift
      -

@@ -36,6 +36,9 @@
   `include "test_irq_priority.svh"
   `include "test_irq_follows_task.svh"
   `include "test_core_debug.svh"
+  `include "test_debug_common.svh"
+  `include "test_debug.svh"
+  `include "test_host_halt.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -118,6 +121,10 @@
   `PG_TEST(irq_priority)
   `PG_TEST(irq_follows_task)
   `PG_TEST(core_debug)
+  `PG_TEST(debug_halt_step)
+  `PG_TEST(jtag_reset_debug_access)
+  `PG_TEST(debug_rst_n)
+  `PG_TEST(host_halt_start)
 
   task automatic run_test(string name);
     #1;

@@ -742,7 +742,7 @@ REG_READ and REG_WRITE need the core halted with no boot running, and an index i
 
 Addresses and loop starts and ends are bundle addresses in bits [9:0]. A loop count is 16 bits and holds the passes still to run, the current one included, as LOOP loads it and each loop-back decrements it. A write of PC drops the delay slots owed, so the core resumes exactly at the written PC. A write to index 11 is ignored and completes OK.
 
-MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17) with the host's rights under the firewall, as one-beat accesses with the strobes of the addressed word. A HALT, RESUME or STEP of a core that is already in the requested state completes OK without effect, except that RESUME and STEP follow the rules above. The halt request of a HALT stays raised until the core reports halted, beside CTRL.HALT on the same request line of the core.
+MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17) with the host's rights under the firewall, as one-beat accesses with the strobes of the addressed word. A HALT of a core that is already halted completes OK without effect. RESUME and STEP of a core that is not halted in state halted end with ERROR. The halt request of a HALT stays raised until the core reports halted, beside CTRL.HALT on the same request line of the core.
 
 Resets
 ------

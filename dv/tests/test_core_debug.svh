@@ -1,6 +1,6 @@
-  // interrupts, halts, steps and breakpoints on core 0 at random points of a random program. The
-  // interrupt controller and the debug module are driven by forces on the core's ports, and every
-  // handler is a bare RETI, so the architectural results still equal the model's.
+  // interrupts, halts, steps and breakpoints on core 0 at random points of a random program. Interrupts
+  // come through irq_in and the interrupt controller, the debug module's side of the core's ports is
+  // forced, and every handler is a bare RETI, so the architectural results still equal the model's.
   localparam int DEBUG_VBASE = 'h3C0;
   localparam int DEBUG_SOURCES = 15;
   localparam int DEBUG_SPIN = 'h3B8;
@@ -16,7 +16,6 @@
   bit [2:0] debug_force_space;
   bit [5:0] debug_force_index;
   bit [31:0] debug_force_wdata;
-  bit [4:0] debug_force_source;
   bit [9:0] debug_force_address;
   bit [3:0] debug_force_enable;
 
@@ -175,39 +174,36 @@
     force dut.g_core[0].u_core.dbg_bp_enable = 4'd0;
   endtask
 
-  // an offer withdrawn without a take may still be taken in the next two cycles, because the
-  // core registers the offer at its input
+  // interrupts come from the interrupt controller: a rising edge on irq_in, routed to task 0
+  bit debug_count_takes;
+  bit debug_take_seen;
+
+  always @(posedge clk) begin
+    if (debug_count_takes && dut.g_core[0].u_core.irq_take === 1'b1) begin
+      debug_takes++;
+      debug_take_seen = 1'b1;
+      check(dut.g_core[0].u_core.irq_take_source < DEBUG_SOURCES,
+            $sformatf("core 0 took source %0d, never raised", dut.g_core[0].u_core.irq_take_source));
+    end
+  end
+
   task automatic debug_interrupt(pg_rng rng);
+    int line;
     int waited;
-    bit [4:0] source;
-    bit taken;
-    source = 5'(rng.below(DEBUG_SOURCES));
-    debug_force_source = source;
-    force dut.g_core[0].u_core.irq_source = debug_force_source;
-    force dut.g_core[0].u_core.irq_valid = 1'b1;
+    line = rng.below(DEBUG_SOURCES);
+    debug_take_seen = 1'b0;
+    irq_in[line] <= 1'b1;
+    repeat (3) @(posedge clk);
+    irq_in[line] <= 1'b0;
     waited = 0;
-    taken = 0;
-    while (waited < 300 && !taken && dut.g_core[0].u_core.core_halted !== 1'b1) begin
+    while (waited < 300 && !debug_take_seen && dut.g_core[0].u_core.core_halted !== 1'b1) begin
       @(posedge clk);
       #1;
       waited++;
-      taken = dut.g_core[0].u_core.irq_take === 1'b1;
     end
-    force dut.g_core[0].u_core.irq_valid = 1'b0;
-    repeat (2) begin
-      if (!taken) begin
-        @(posedge clk);
-        #1;
-        taken = dut.g_core[0].u_core.irq_take === 1'b1;
-      end
-    end
-    if (taken) begin
-      debug_takes++;
-      check(dut.g_core[0].u_core.irq_take_source == source,
-            $sformatf("irq_take_source %0d, offered %0d", dut.g_core[0].u_core.irq_take_source, source));
+    if (debug_take_seen)
       check(dut.g_core[0].u_core.core_cause == `PG_CAUSE_IRQ, $sformatf("CAUSE %0d after an interrupt",
                                                                         dut.g_core[0].u_core.core_cause));
-    end
   endtask
 
   task automatic test_core_debug();
@@ -256,12 +252,13 @@
       fill_data(images[core], DATA_BYTES / 4, test_seed * 77 + core);
       images[core].req[3] = 1'b1;
     end
-    force dut.g_core[0].u_core.irq_valid = 1'b0;
     force dut.g_core[0].u_core.dbg_bp_enable = 4'd0;
     boot_cluster(BOOT_FETCH);
     run_model();
     wait_boot_done(ok);
     if (!ok) return;
+    for (int source = 0; source < DEBUG_SOURCES; source++) reg_write(`PG_REG_IRQ_ROUTE + 4 * source, 32'h8);
+    debug_count_takes = 1'b1;
 
     // core 0 ends at its HALT operation, which leaves halt reason 0
     forever begin
@@ -289,16 +286,11 @@
       bit [31:0] owed;
       int waited;
       repeat (rng.below(20)) @(posedge clk);
-      debug_force_source = 5'(rng.below(DEBUG_SOURCES));
-      force dut.g_core[0].u_core.irq_source = debug_force_source;
-      force dut.g_core[0].u_core.irq_valid = 1'b1;
-      waited = 0;
-      repeat (60) begin
-        @(posedge clk);
-        #1;
-        if (dut.g_core[0].u_core.irq_take === 1'b1) waited++;
-      end
-      force dut.g_core[0].u_core.irq_valid = 1'b0;
+      waited = debug_takes;
+      irq_in[rng.below(DEBUG_SOURCES)] <= 1'b1;
+      repeat (60) @(posedge clk);
+      irq_in <= '0;
+      waited = debug_takes - waited;
       check(waited == 0, "interrupt taken in the spin of branches");
       reg_write(core_reg(0, `PG_CORE_CTRL), 32'h2);
       debug_wait_halted(400, halted, issued);
@@ -337,8 +329,6 @@
     check(!error && (debug_takes == 0 || rdata == `PG_CAUSE_IRQ), $sformatf("CAUSE reads %0d", rdata));
     debug_access(1, 4, 8, 32'(model.epc[0]), rdata, error);
     debug_access(1, 4, 9, 32'(model.cause[0]), rdata, error);
-    release dut.g_core[0].u_core.irq_valid;
-    release dut.g_core[0].u_core.irq_source;
     release dut.g_core[0].u_core.dbg_bp_enable;
     release dut.g_core[0].u_core.dbg_bp_addr;
     wait_tasks_ended(expected_tasks_ended(), ok);

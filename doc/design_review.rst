@@ -85,7 +85,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A TAP reset during a debug access lets the aborted access's response arrive later and be taken as the next access's data.
      - minor
      - The clock side discards owed responses and answers busy until none remain.
-     - not yet written, debug module not built (planned: ``jtag_reset_debug_access``)
+     - ``jtag_reset_debug_access``, passing at the four builds
    * - DR-16
      - An operation rerouted onto unit 0 collides with a CALL link write or a loop count read through unit 0's ports.
      - minor

@@ -9,7 +9,7 @@ module selftest_signatures;
 
   localparam int Sessions = `PG_SESSIONS_MAX;
   localparam int CornerPatterns = `PG_CORNER_PATTERNS;
-  localparam int WalkPatterns = 512;  // walk patterns of pg_selftest
+  localparam int WalkPatterns = `PG_WALK_PATTERNS;
   localparam int RandomPatterns = `PG_RANDOM_PATTERNS;
   localparam int OperatorPatterns = CornerPatterns + WalkPatterns + RandomPatterns;
   localparam int PortPatterns = `PG_PORT_PATTERNS;

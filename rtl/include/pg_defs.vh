@@ -339,6 +339,7 @@
 `define PG_SESSION_PATH       5
 `define PG_SESSIONS_MAX       37
 `define PG_CORNER_PATTERNS    256
+`define PG_WALK_PATTERNS      512
 `define PG_RANDOM_PATTERNS    2048
 `define PG_PORT_PATTERNS      64
 `define PG_LFSR_SEED          32'hACE1_0000

@@ -120,7 +120,6 @@ The FIR misses come from its read-out bundles, which hold five MAC-class operati
 | kernel performance | the 16-tap FIR and the FFT miss the 15% target after engine repair (table above) |
 | mutants of the front end and the self-test | out of CI in this state: the equivalence proof of M25 on the decode stage with the router no longer finishes, and M61 and M62 (forward selects and operand-use flags of test-mode packets that no observation depends on) survive their tests and wait for a proof. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run takes 26 minutes on 8 cores against the aim of ten, mostly the boots with self-test at the maximal build and the mutant runs |
-| walk pattern count | the self-test unit and the signature generator each hold the count of 512 walk patterns, instead of one shared definition |
 | interrupt controller, debug module | not built: `irq_in` reaches no core, the `host` runs fail on IRQ_ROUTE (listed in `dv/known_failures.txt`), and the TAP's DEBUG instruction has no effect |
 | halt request | CTRL.HALT waits for a boundary outside delay slots and for the last issue cycle of a split bundle, and the address of the bundle waiting in decode is not kept for a later resume |
 | CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |

@@ -2,8 +2,12 @@
 
 SIM_COMMAND := poppy
 
-# $(call sim_run,FILE_LISTS,TOP,SEED,DEFINES_AND_PLUSARGS,RANDOM_INIT_MODULE)
+# $(call sim_run,FILE_LISTS,TOP,SEED,DEFINES_AND_PLUSARGS,RANDOM_INIT_MODULE,MODEL_FOLDER)
 # With RANDOM_INIT_MODULE set, that module and everything below it start from random two-state values.
+# With MODEL_FOLDER set, the compiled model is kept there, and a later run with the same sources, defines
+# and options loads it instead of compiling again. Plusargs and the seed are not part of the model. The
+# simulator checks the sources before it loads a kept model and writes a new one by renaming, so runs
+# may share the folder.
 sim_run = poppy sim $(foreach list,$(1),-f $(list)) --timescale 1ns/1ps --top $(2) --seed $(3) $(4) \
-  $(if $(5),--two-state=random:$(3) --two-state-module $(5))
+  $(if $(5),--two-state=random:$(3) --two-state-module $(5)) $(if $(6),--cache $(6))
 SIM_BUILD_ERROR_PATTERN := ^([^ ]+:[0-9]+|poppy): error:

@@ -6,6 +6,8 @@ DV_TB_F := dv/tb/tb.f
 DV_KNOWN := dv/known_failures.txt
 DV_TOP := tb_top
 DV_TIMEOUT ?= 1800
+# compiled models, one per configuration, loaded by every run of that configuration
+DV_MODELS ?= $(DV_BUILD)/models
 
 ifndef SIM_COMMAND
 include tools/sim.mk
@@ -50,7 +52,7 @@ dv-force:
 # the summary can weigh each failure against the known-failures list
 $(DV_BUILD)/sim/%.result: dv-force
 	@mkdir -p $(@D)
-	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster)) \
+	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster),$(DV_MODELS)) \
 	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
 	@echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
 

@@ -26,6 +26,14 @@ mutant_run = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mut
 mutants:
 	$(mutant_run) --all
 
-# the rows of units whose own tests pass, as marked in units.tsv
-mutants-ci:
-	$(mutant_run) --recorded-proofs
+# the rows of units whose own tests pass, as marked in units.tsv: one make target a row, so that
+# they share make's job slots with the other runs, and then one step that writes the table
+MUTANT_OUTCOMES := $(or $(BUILD),build)/mutants/outcomes
+MUTANT_CI_ROWS := $(shell python3 dv/mutants/mutants.py list)
+
+$(MUTANT_OUTCOMES)/%.outcome: dv-force
+	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \
+	  --outcomes $(MUTANT_OUTCOMES) --recorded-proofs
+
+mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome)
+	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) $(MUTANT_CI_ROWS)

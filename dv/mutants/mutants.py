@@ -234,6 +234,8 @@ def proofs():
 
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
 INSTANCE = re.compile(r"^\s*(pg_\w+|fakeram\w+)\s*(?:#|\w+\s*\()", re.M)
+DEFINE = re.compile(r"^\s*`define\s+(\w+)")
+MACRO = re.compile(r"`(\w+)")
 
 
 def rtl_digest(top=None, cut=()):
@@ -256,8 +258,28 @@ def rtl_digest(top=None, cut=()):
             queue.extend(files[name][1])
         chosen = sorted({files[name][0] for name in reached})
     digest = hashlib.sha256()
-    for path in chosen + sorted(ROOT.glob("rtl/include/*.vh")):
+    for path in chosen:
         digest.update(path.read_bytes())
+    # of the include files, only the definitions that the chosen sources use count, so that a macro
+    # added for other logic keeps a recorded verdict
+    definitions = {}
+    for path in sorted(ROOT.glob("rtl/include/*.vh")):
+        for line in path.read_text().splitlines():
+            match = DEFINE.match(line)
+            if match:
+                definitions[match.group(1)] = line.strip()
+            elif line.strip() and not line.lstrip().startswith(("//", "`ifndef", "`endif")):
+                # anything but a definition, a guard or a comment counts whole
+                digest.update(line.encode())
+    used, queue = set(), [name for path in chosen for name in MACRO.findall(path.read_text())]
+    while queue:
+        name = queue.pop()
+        if name in used or name not in definitions:
+            continue
+        used.add(name)
+        queue.extend(MACRO.findall(definitions[name].split(None, 2)[-1]))
+    for name in sorted(used):
+        digest.update(definitions[name].encode())
     return digest.hexdigest()[:12]
 
 
@@ -330,8 +352,11 @@ def attempt(row, timeout, pattern, proof):
 
     # make stops at the first failing run; the per-run limit of make is kept above the row's own
     # limit, so that a time-out is always seen here and never taken for a failing run
-    command = ["make", "-s", "BUILD=build", f"DV_TIMEOUT={timeout + 300}", row["test"]]
+    # the runs of the row load one compiled model of the mutated tree, removed afterwards for its size
+    models = workdir / "build" / "models"
+    command = ["make", "-s", "BUILD=build", f"DV_MODELS={models}", f"DV_TIMEOUT={timeout + 300}", row["test"]]
     returncode = limited(command, workdir, workdir / "mutant.log", timeout)
+    shutil.rmtree(models, ignore_errors=True)
     if returncode is None:
         return f"time-out after {timeout} s, not a kill"
 
@@ -352,48 +377,37 @@ def waiver(note):
     return reason if reason.startswith("waived") else ""
 
 
-def run(selected, timeout, run_all, jobs, recorded_proofs):
-    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
-    if not pattern:
-        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
-        return 2
-    rows = read_table()
+def recorded(row, proven):
+    """The recorded verdict of a proved row when it still holds for the RTL below its proof's top."""
+    if row["id"] not in proven or not row["note"].startswith("equivalent"):
+        return None
+    top, _, cut = proven[row["id"]]
+    return row["note"] if row["note"].endswith(f"rtl {rtl_digest(top, cut)}") else None
+
+
+def outcome_of(row, timeout, pattern, proven, recorded_proofs):
+    """Outcome of one row and whether it was taken over from the table."""
+    if recorded_proofs:
+        # proofs take minutes each, so a quick run keeps a verdict recorded on the same RTL
+        note = recorded(row, proven)
+        if note:
+            return note.partition("; ")[0], True
+    return attempt(row, timeout, pattern, proven.get(row["id"])), False
+
+
+def selection(rows, selected, run_all):
     table = units()
     if selected:
-        chosen = [row for row in rows if row["id"] in selected]
-    else:
-        chosen = [row for row in rows if run_all or table.get(row["unit"], (None, None, False))[2]]
-    if not chosen:
-        print("no rows selected")
-        return 2
-    waivers = [row["id"] for row in rows if waiver(row["note"])]
-    if len(waivers) > MAX_WAIVERS:
-        print(f"{len(waivers)} rows are waived ({' '.join(waivers)}), at most {MAX_WAIVERS} may be")
-        return 2
+        return [row for row in rows if row["id"] in selected]
+    return [row for row in rows if run_all or table.get(row["unit"], (None, None, False))[2]]
 
-    lock = threading.Lock()
-    proven = proofs()
-    # proofs take longest, so they start first
-    chosen.sort(key=lambda row: row["id"] not in proven)
 
-    def one(row):
-        if recorded_proofs and row["id"] in proven and row["note"].startswith("equivalent") and \
-                row["note"].endswith(f"rtl {rtl_digest(proven[row['id']][0], proven[row['id']][2])}"):
-            # proofs take minutes each, so a quick run keeps a verdict recorded on the same RTL
-            with lock:
-                print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
-            return row["note"]
-        outcome = attempt(row, timeout, pattern, proven.get(row["id"]))
+def summary(rows, chosen, outcomes):
+    """Writes the outcomes into the table, prints the counts and returns the exit code."""
+    for row, outcome in zip(chosen, outcomes):
         reason = waiver(row["note"])
-        with lock:
-            row["note"] = outcome + (f"; {reason}" if reason else "")
-            write_table(rows)
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['note']}", flush=True)
-        return outcome
-
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(one, chosen))
-
+        row["note"] = outcome + (f"; {reason}" if reason else "")
+    write_table(rows)
     killed = sum(outcome.startswith("killed") for outcome in outcomes)
     equivalent = sum(outcome.startswith("equivalent") for outcome in outcomes)
     survived = [row for row, outcome in zip(chosen, outcomes) if outcome == "survived"]
@@ -402,6 +416,91 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
     print(f"mutants: {len(chosen)} rows, {killed} killed, {equivalent} proven equivalent, "
           f"{len(survived)} survived ({waived} waived), {other} without a verdict")
     return 0 if killed + equivalent + waived == len(chosen) else 1
+
+
+def checked_waivers(rows):
+    waivers = [row["id"] for row in rows if waiver(row["note"])]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} rows are waived ({' '.join(waivers)}), at most {MAX_WAIVERS} may be")
+        return False
+    return True
+
+
+def run(selected, timeout, run_all, jobs, recorded_proofs):
+    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
+    if not pattern:
+        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
+        return 2
+    rows = read_table()
+    chosen = selection(rows, selected, run_all)
+    if not chosen:
+        print("no rows selected")
+        return 2
+    if not checked_waivers(rows):
+        return 2
+
+    lock = threading.Lock()
+    proven = proofs()
+    # proofs take longest, so they start first
+    chosen.sort(key=lambda row: row["id"] not in proven)
+
+    def one(row):
+        outcome, kept = outcome_of(row, timeout, pattern, proven, recorded_proofs)
+        reason = waiver(row["note"])
+        with lock:
+            if kept:
+                print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
+            else:
+                row["note"] = outcome + (f"; {reason}" if reason else "")
+                write_table(rows)
+                print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['note']}", flush=True)
+        return outcome
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(one, chosen))
+    return summary(rows, chosen, outcomes)
+
+
+def outcome_file(folder, row_id):
+    return Path(folder) / f"{row_id}.outcome"
+
+
+def run_one(row_id, timeout, folder, recorded_proofs):
+    """One row, for a make target: the outcome goes into a file, and the table is left alone."""
+    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
+    if not pattern:
+        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
+        return 2
+    rows = [row for row in read_table() if row["id"] == row_id]
+    if not rows:
+        print(f"{row_id}: no such row")
+        return 2
+    row = rows[0]
+    outcome, kept = outcome_of(row, timeout, pattern, proofs(), recorded_proofs)
+    path = outcome_file(folder, row_id)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(outcome + "\n")
+    if kept:
+        print(f"{row_id} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
+    else:
+        print(f"{row_id} {row['unit']} {row['file']}:{row['line']}: {outcome}", flush=True)
+    return 0
+
+
+def record(selected, run_all, folder):
+    """Collects the outcome files of the selected rows into the table; a missing one is no verdict."""
+    rows = read_table()
+    chosen = selection(rows, selected, run_all)
+    if not chosen:
+        print("no rows selected")
+        return 2
+    if not checked_waivers(rows):
+        return 2
+    outcomes = []
+    for row in chosen:
+        path = outcome_file(folder, row["id"])
+        outcomes.append(path.read_text().strip() if path.exists() else "no verdict: the row did not run")
+    return summary(rows, chosen, outcomes)
 
 
 def main():
@@ -417,10 +516,28 @@ def main():
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--recorded-proofs", action="store_true",
                             help="keep the recorded verdict of rows proved equivalent")
+    list_parser = sub.add_parser("list", help="ids of the rows of the units in CI, or of every row")
+    list_parser.add_argument("--all", action="store_true")
+    one_parser = sub.add_parser("one", help="one row, its outcome into OUTCOMES/ID.outcome")
+    one_parser.add_argument("id")
+    one_parser.add_argument("--outcomes", required=True)
+    one_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds")
+    one_parser.add_argument("--recorded-proofs", action="store_true")
+    record_parser = sub.add_parser("record", help="outcome files of the selected rows into the table")
+    record_parser.add_argument("ids", nargs="*")
+    record_parser.add_argument("--outcomes", required=True)
+    record_parser.add_argument("--all", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
+    if args.command == "list":
+        print(" ".join(row["id"] for row in selection(read_table(), [], args.all)))
+        return 0
+    if args.command == "one":
+        return run_one(args.id, args.timeout, args.outcomes, args.recorded_proofs)
+    if args.command == "record":
+        return record(args.ids, args.all, args.outcomes)
     return run(args.ids, args.timeout, args.all, args.jobs, args.recorded_proofs)
 
 

@@ -518,6 +518,7 @@ def main():
                             help="keep the recorded verdict of rows proved equivalent")
     list_parser = sub.add_parser("list", help="ids of the rows of the units in CI, or of every row")
     list_parser.add_argument("--all", action="store_true")
+    list_parser.add_argument("--long", action="store_true", help="only the rows that are expected to run long")
     one_parser = sub.add_parser("one", help="one row, its outcome into OUTCOMES/ID.outcome")
     one_parser.add_argument("id")
     one_parser.add_argument("--outcomes", required=True)
@@ -532,7 +533,12 @@ def main():
         draw(args.count, args.seed)
         return 0
     if args.command == "list":
-        print(" ".join(row["id"] for row in selection(read_table(), [], args.all)))
+        chosen = selection(read_table(), [], args.all)
+        proven = proofs()
+        # rows that run their whole catching test or a new proof take longest
+        long = [row for row in chosen if row["note"].startswith("survived") or
+                (row["id"] in proven and not recorded(row, proven))]
+        print(" ".join(row["id"] for row in (long if args.long else long + [row for row in chosen if row not in long])))
         return 0
     if args.command == "one":
         return run_one(args.id, args.timeout, args.outcomes, args.recorded_proofs)

@@ -93,7 +93,7 @@ Testbench
 * A host on AXI4-Lite.
 * A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
 * A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
-* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers and the FIFOs (``dv/checkers``).
+* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run.
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
 
 At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.
@@ -355,6 +355,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - address map and DECERR, task windows with a remap write in mid-burst, response order per initiator, streaming rates, and the AXI4 manager against a subordinate that reorders and interleaves read data across IDs and answers with errors
      -
      - passes
+   * - ``unit-irq-1``, ``unit-irq1-1``, ``unit-irq8-1``
+     - the interrupt controller alone at four, one and eight cores under random route, IRQ_PENDING, IRQ_STATUS and IRQ_ENABLE writes, line pulses, events, remap and running changes, and cores that take offers under a mask. ``pg_irq_checker`` judges the pending bits and offers, the bench the register views, and every source that can be pending must be taken
+     -
+     - passes
    * - ``firewall`` (``xbar_firewall``)
      - every row of the access rights of :doc:`interface` from the host with no boot running, during boot and while the cores run (the model's rights decide), stores of every load-store port into its own and another core's defect record, the register block, its program TCM, another data TCM and external memory, and a boot with self-test whose repair-port writes are all taken. FW_ADDR, FW_INFO with its count and W1C, IRQ_STATUS bit 6, and ECC_STATUS bus errors of the refused stores
      -
@@ -362,7 +366,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``host`` (``host_port``, part of ``xfer_chains``)
      - reset values and access types of the register block, unused offsets, boot through the task registers, refusal of boot-register writes during boot, KEY rights, events and ``irq_host``, the window into every kind of target, and a descriptor chain from external memory into a data TCM and back
      -
-     - known failure at the four builds, because the registers of unbuilt units read zero and no write is refused (``dv/known_failures.txt``)
+     - passes at the four builds
    * - ``xfer_chains``
      - descriptor chains between all target kinds, bursts, errors and ERR_ADDR
      -
@@ -370,7 +374,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``irq_precise``
      - interrupts around split bundles and delay slots, routing and priority
      -
-     - not written yet, interrupt controller not built
+     - not written yet, the cores do not take interrupts yet
    * - ``jtag`` (``jtag_tap``)
      - IDCODE after ``jtag_trst_n`` and after five TMS cycles, Capture-IR, BYPASS, an unknown code, TDO low outside the shift states, TAP state kept across ``rst_n``
      -
@@ -379,18 +383,22 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - OpenOCD over remote_bitbang reads IDCODE
      -
      - not written yet, the socket is not written
+   * - ``debug_bringup``
+     - the debug register after ``jtag_trst_n``, STATUS against the STATE register, MEM_WRITE and MEM_READ of a data TCM and of external memory, ERROR for the own data TCM window, OP 11 and above and a missing core, BP_WRITE and BP_READ, BUSY during ``rst_n`` and breakpoints cleared by it
+     -
+     - passes at the four builds
    * - ``jtag_reset_debug_access``
      - TAP reset during a backpressured debug memory read, then a register read
      - DR-15
-     - not written yet, debug module not built
+     - not written yet
    * - ``debug_halt_step``
      - halt, step, breakpoints and register access
      -
-     - not written yet, debug module not built
+     - not written yet. Step, resume, breakpoints and register access also wait for the core's debug logic
    * - ``reset`` (``reset_clk_domain``, ``reset_tap_domain``)
      - ``rst_n`` while the programs load and while they store to external memory, each followed by an access in the first cycle after release, and ``jtag_trst_n`` in mid-shift while the cores run, followed at once by a full IDCODE shift
      -
-     - passes at the four builds. A TAP reset during a debug access is not tested, because the debug module is not built
+     - passes at the four builds. A TAP reset during a debug access is the case of ``jtag_reset_debug_access``
 
 Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). The stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
 

@@ -18,6 +18,25 @@ module pg_core #(
     output wire core_exception,
     output wire [`PG_PC_W-1:0] core_epc,
     output wire [3:0] core_cause,
+    input wire irq_valid,
+    input wire [`PG_IRQ_SRC_W-1:0] irq_source,
+    output wire irq_take,
+    output wire [`PG_IRQ_SRC_W-1:0] irq_take_source,
+    input wire dbg_resume,
+    input wire dbg_step,
+    input wire [`PG_NUM_BREAKPOINTS-1:0] dbg_bp_enable,
+    input wire [`PG_NUM_BREAKPOINTS*`PG_PC_W-1:0] dbg_bp_addr,
+    output wire [1:0] dbg_halt_reason,
+    output wire [1:0] dbg_bp_hit,
+    output wire [`PG_PC_W-1:0] dbg_pc,
+    input wire dbg_reg_valid,
+    input wire dbg_reg_write,
+    input wire [`PG_DBG_SPACE_W-1:0] dbg_reg_space,
+    input wire [5:0] dbg_reg_index,
+    input wire [31:0] dbg_reg_wdata,
+    output wire dbg_reg_done,
+    output wire dbg_reg_error,
+    output wire [31:0] dbg_reg_rdata,
     output wire [31:0] perf_cycles,
     output wire [31:0] perf_bundles,
     output wire [31:0] perf_interlock,
@@ -134,6 +153,8 @@ module pg_core #(
   wire [    `PG_NUM_PREDS-1:0] pred_state;
   wire [               RW-1:0] ctrl_read_addr;
   wire [                 31:0] ctrl_read_data;
+  wire [                 31:0] exec_dbg_rdata;
+  wire [                 31:0] ctrl_dbg_rdata;
 
   wire [                  1:0] mem_valid;
   wire [              2*3-1:0] mem_op;
@@ -169,16 +190,60 @@ module pg_core #(
   wire [          NU*NU*4-1:0] diag_fmap_path;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // register access of a halted core, spaces 0 to 3 in the execution cluster
+  reg                          index_inside;
+
+  always @* begin
+    case (dbg_reg_space)
+      `PG_DBG_SPACE_GPR: index_inside = ({26'd0, dbg_reg_index} < NUM_REGS);
+      `PG_DBG_SPACE_PRED: index_inside = (dbg_reg_index < `PG_NUM_PREDS);
+      `PG_DBG_SPACE_ACC_LO, `PG_DBG_SPACE_ACC_HI: index_inside = (dbg_reg_index < `PG_NUM_ACC);
+      `PG_DBG_SPACE_CTRL: index_inside = (dbg_reg_index <= `PG_DBG_CTRL_BRANCHES);
+      default: index_inside = 1'b0;
+    endcase
+  end
+
+  wire access_ok = dbg_reg_valid && core_halted && index_inside;
+  wire access_exec = access_ok && !dbg_reg_space[2];
+  wire access_ctrl_write = access_ok && dbg_reg_write && (dbg_reg_space == `PG_DBG_SPACE_CTRL);
+
+  reg access_done_reg;
+  reg access_error_reg;
+  reg access_ctrl_reg;
+  reg [31:0] access_ctrl_rdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_done_reg  <= 1'b0;
+      access_error_reg <= 1'b0;
+    end else begin
+      access_done_reg  <= dbg_reg_valid;
+      access_error_reg <= dbg_reg_valid && !access_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dbg_reg_valid) begin
+      access_ctrl_reg       <= dbg_reg_space[2];
+      access_ctrl_rdata_reg <= ctrl_dbg_rdata;
+    end
+  end
+
+  assign dbg_reg_done = access_done_reg;
+  assign dbg_reg_error = access_error_reg;
+  assign dbg_reg_rdata = access_error_reg ? 32'd0 :
+                         access_ctrl_reg ? access_ctrl_rdata_reg : exec_dbg_rdata;
+
   // issue packet into the execution cluster
-  wire [               NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
-  wire [    NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
-  wire [            NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
-  wire [               NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
-  wire [               NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
-  wire [          NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
-  wire [          NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
-  wire [               NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
-  wire [               NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
+  wire [           NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
+  wire [NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
+  wire [        NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
+  wire [           NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
+  wire [           NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
+  wire [      NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
+  wire [      NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
+  wire [           NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
+  wire [           NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
 
   pg_frontend #(
       .CORE_ID  (CORE_ID),
@@ -198,6 +263,21 @@ module pg_core #(
       .core_exception        (core_exception),
       .core_epc              (core_epc),
       .core_cause            (core_cause),
+      .irq_valid             (irq_valid),
+      .irq_source            (irq_source),
+      .irq_take              (irq_take),
+      .irq_take_source       (irq_take_source),
+      .dbg_resume            (dbg_resume),
+      .dbg_step              (dbg_step),
+      .dbg_bp_enable         (dbg_bp_enable),
+      .dbg_bp_addr           (dbg_bp_addr),
+      .dbg_halt_reason       (dbg_halt_reason),
+      .dbg_bp_hit            (dbg_bp_hit),
+      .dbg_pc                (dbg_pc),
+      .debug_write           (access_ctrl_write),
+      .debug_index           (dbg_reg_index),
+      .debug_wdata           (dbg_reg_wdata[15:0]),
+      .debug_rdata           (ctrl_dbg_rdata),
       .perf_cycles           (perf_cycles),
       .perf_bundles          (perf_bundles),
       .perf_interlock        (perf_interlock),
@@ -290,7 +370,13 @@ module pg_core #(
       .pred_write_value   (pred_write_value),
       .acc_write_enable   (acc_write_enable),
       .acc_write_index    (acc_write_index),
-      .acc_write_value    (acc_write_value)
+      .acc_write_value    (acc_write_value),
+      .dbg_valid          (access_exec),
+      .dbg_write          (dbg_reg_write),
+      .dbg_space          (dbg_reg_space[1:0]),
+      .dbg_index          (dbg_reg_index[RW-1:0]),
+      .dbg_wdata          (dbg_reg_wdata),
+      .dbg_rdata          (exec_dbg_rdata)
   );
 
   pg_selftest #(

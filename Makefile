@@ -27,7 +27,8 @@ test: unit
 
 all: lint elab test
 
-ci: tools-check lint elab test mutants-ci
+# the longest jobs start first, so that make's scheduler leaves none of them to the end
+ci: tools-check lint-maximal $(MUTANT_CI_LONG) lint elab test mutants-ci
 
 lint: $(addprefix lint-,$(CONFIGS))
 

@@ -40,7 +40,17 @@ DV_RANDOM_INIT := smoke random3
 dv_test = $(if $(filter random%,$(1)),random,$(if $(filter fault_random%,$(1)),fault_random,$(1)))
 dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),$(if $(filter fault_random%,$(1)),$(patsubst fault_random%,%,$(1)),1))
 dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1))
-dv_results = $(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
+
+# make starts the runs in this order, so that no long run is left to the end: the largest configuration
+# first and, within one, the runs that took longest (a random initial state, repeated boots with self-test)
+DV_CONFIG_ORDER := maximal default hetero minimal
+DV_LONG_RUNS := smoke reset firewall boot_reset_repair selftest_mux_path boot_axi_errors axi_err \
+  boot_diagnosis_incomplete selftest_operator r2_merge_ext boot_guard_declined boot_one_fault_each boot_no_candidate \
+  r2_default_mix r2_pred_forward boot_cycles r2_uninit_store mutant_regs boot_master_stall dr1_write_port \
+  dr18_mac_chain boot_master_failure selftest_clean random3 random2 random1 router_reroute host fwd
+dv_ordered = $(filter $(DV_RUNS_$(1)),$(DV_LONG_RUNS)) $(filter-out $(DV_LONG_RUNS),$(DV_RUNS_$(1)))
+dv_results = $(foreach config,$(DV_CONFIG_ORDER) $(filter-out $(DV_CONFIG_ORDER),$(DV_CONFIGS)), \
+  $(foreach run,$(call dv_ordered,$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
 
 DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)

@@ -30,6 +30,8 @@ mutants:
 # they share make's job slots with the other runs, and then one step that writes the table
 MUTANT_OUTCOMES := $(or $(BUILD),build)/mutants/outcomes
 MUTANT_CI_ROWS := $(shell python3 dv/mutants/mutants.py list)
+# rows that run their whole catching test or a proof that is not recorded for this RTL
+MUTANT_CI_LONG := $(foreach row,$(shell python3 dv/mutants/mutants.py list --long),$(MUTANT_OUTCOMES)/$(row).outcome)
 
 $(MUTANT_OUTCOMES)/%.outcome: dv-force
 	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \

@@ -49,7 +49,7 @@ DV_LONG_RUNS := smoke reset firewall boot_reset_repair selftest_mux_path boot_ax
   r2_default_mix r2_pred_forward boot_cycles r2_uninit_store mutant_regs boot_master_stall dr1_write_port \
   dr18_mac_chain boot_master_failure selftest_clean random3 random2 random1 router_reroute host fwd
 dv_ordered = $(filter $(DV_RUNS_$(1)),$(DV_LONG_RUNS)) $(filter-out $(DV_LONG_RUNS),$(DV_RUNS_$(1)))
-dv_results = $(foreach config,$(DV_CONFIG_ORDER) $(filter-out $(DV_CONFIG_ORDER),$(DV_CONFIGS)), \
+dv_results = $(foreach config,$(filter $(DV_CONFIGS),$(DV_CONFIG_ORDER)) $(filter-out $(DV_CONFIG_ORDER),$(DV_CONFIGS)), \
   $(foreach run,$(call dv_ordered,$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
 
 DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \

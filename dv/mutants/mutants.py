@@ -413,6 +413,9 @@ def summary(rows, chosen, outcomes):
     survived = [row for row, outcome in zip(chosen, outcomes) if outcome == "survived"]
     waived = sum(bool(waiver(row["note"])) for row in survived)
     other = len(chosen) - killed - equivalent - len(survived)
+    for row, outcome in zip(chosen, outcomes):
+        if not (outcome.startswith(("killed", "equivalent")) or waiver(row["note"])):
+            print(f"open: {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
     print(f"mutants: {len(chosen)} rows, {killed} killed, {equivalent} proven equivalent, "
           f"{len(survived)} survived ({waived} waived), {other} without a verdict")
     return 0 if killed + equivalent + waived == len(chosen) else 1

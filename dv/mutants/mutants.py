@@ -414,7 +414,7 @@ def summary(rows, chosen, outcomes):
     waived = sum(bool(waiver(row["note"])) for row in survived)
     other = len(chosen) - killed - equivalent - len(survived)
     for row, outcome in zip(chosen, outcomes):
-        if not (outcome.startswith(("killed", "equivalent")) or waiver(row["note"])):
+        if not (outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))):
             print(f"open: {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
     print(f"mutants: {len(chosen)} rows, {killed} killed, {equivalent} proven equivalent, "
           f"{len(survived)} survived ({waived} waived), {other} without a verdict")

@@ -477,7 +477,7 @@ Each property is also a concurrent assertion of the bound checker ``pg_router_ch
 Mutants
 -------
 
-The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets ``mutant-core``, ``mutant-lsu``, ``mutant-interconnect`` and ``mutant-cluster`` each run a group of the tests above. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table. Every row is closed: 23 are killed by a test (M02, M07 and M13 by ``mutant_regs``, written for them) and seven are proved equivalent from reset, four of them at reduced sizes or with modules cut out as ``proofs.tsv`` lists. No row is waived, and every unit's rows run in ``mutants-ci``, which keeps a recorded proof only while the RTL is unchanged.
+The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets ``mutant-core``, ``mutant-lsu``, ``mutant-interconnect`` and ``mutant-cluster`` each run a group of the tests above. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. In ``mutants-ci`` every row is a make target of its own, so the rows share make's job slots with the other runs, and a last step writes their outcomes into the table. The runs of one row load a single compiled model of the mutated tree. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table. The README gives the outcomes of the last run. M01 and M55 are waived, each with its reason in the table, and the rows of the front end and the self-test stay out of CI while a proof among them has no verdict. ``mutants-ci`` keeps a recorded proof while the sources below the proof's top, without the modules cut out, and the macro definitions that they use are unchanged, so a macro added for other logic does not start the proof again.
 
 Measured targets
 ----------------

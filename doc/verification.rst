@@ -6,11 +6,11 @@ The cluster is verified against an instruction-level reference model of the whol
 Reference model
 ---------------
 
-The model executes each core bundle by bundle with the semantics of :doc:`isa`: registers, predicates, accumulators, loops, delay slots, exceptions and HALT. It holds the data TCMs, the program TCMs and external memory, decodes the cluster address map, applies the access rights of :doc:`interface`, and records the AXI writes of each initiator. Memory accesses of different initiators are atomic transactions in the order the testbench observes them at their targets. The model has no faults and no pipeline timing. Interrupts are taken at the bundle boundaries where the hardware takes them (observed through ``issue_pc``), and the model checks that each boundary is eligible.
+The model executes each core bundle by bundle with the semantics of :doc:`isa`: registers, predicates, accumulators, loops, delay slots, exceptions and HALT. It holds the data TCMs, the program TCMs and external memory, decodes the cluster address map, applies the access rights of :doc:`interface`, and records the AXI writes of each initiator. Memory accesses of different initiators are atomic transactions in the order the testbench observes them at their targets. The model has no faults and no pipeline timing. Interrupts are taken at the bundle boundaries where the hardware takes them (observed through ``irq_take`` and the count of issued bundles), and the model checks that each boundary is eligible.
 
 For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
 
-The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. Interrupts and the self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
+The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. The self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
 
 Invariants
 ----------
@@ -81,20 +81,32 @@ The testbench instantiates ``pg_cluster`` as ``dut``, and core *k* is ``dut.g_co
    * - ``selftest_busy``
      - 1
      - the self-test unit runs. Its patterns overwrite registers, predicates and accumulators outside any program, so the monitor records no write while it is high
+   * - ``irq_take``, ``irq_take_source``
+     - 1, 5
+     - the core took an interrupt of this source in the cycle before (:doc:`microarchitecture`)
 
 For every register, predicate and accumulator the scoreboard compares the sequence of values written with the model's sequence. Within one cycle a load's write is older than every non-load write, so when both write one register the non-load value comes second. Writes to ``p0`` are not reported by the hardware and the model drops them too. A task that was moved at boot is compared on the core that runs it. AXI writes are compared as one stream per AXI ID (address, data and strobes in order), and final memory contents through the host window or by backdoor.
 
 The data TCM backdoor of bank *b* of core *k* is ``dut.g_core[k].u_core.u_lsu.u_dtcm.g_bank[b].u_ram.memory``, an array of 4096 words of 39 bits. Word *i* of bank *b* holds byte offset ``16*i + 4*b``, bits 31:0 the data and bits 38:32 the check bits. The testbench computes check bits with its own encoder and may flip bits there to inject ECC errors.
+
+Interrupts
+----------
+
+The interrupt monitor (``dv/tb/pg_irq_monitor.sv``) records, for every ``irq_take`` of a core, the cycle, the source and the number of bundles the core had issued, and it records the cycle of every ``issue_valid``. The testbench follows the pending bits of the lines it drives and of the cluster events that a test step raises, with IRQ_ROUTE, IRQ_PENDING and the remap table held in the model. Each take must be of a pending source (an event taken once), enabled and routed to the task of the core that took it, and no line that the route sends to the same core with a better priority (higher PRIORITY, or equal and a lower number) may have been pending for longer than the bounds of :doc:`interface` allow. The bounds are counted from the first clock edge that samples the pin high, four cycles to the pending bit and three to the offer, plus two cycles of margin for the sampling of both ends.
+
+The model runs after the cluster has finished. Before each bundle of a core it looks at the next take of that core: at the bundle count where the cluster took it, the boundary must be eligible (mask clear and neither of the last two bundles a taken branch) and the model writes EPC, CAUSE and the mask and continues at the vector. A take of a line whose offer was due earlier must not pass an eligible boundary after that offer, so a line is taken at the first eligible boundary, and after a RETI the next pending source is taken at once. The exception event (source 19) is taken after the bundle that raised it. A take that lands between the issue cycles of a split bundle leaves operations of the bundle out of the cluster's results, which the scoreboard then finds. The monitor also checks that the first bundle issued after each take is the source's vector, and the model reports how many boundaries each offered take waited in delay slots and under the mask. The handlers of the tests log EPC and CAUSE, tagged with the source, into the data TCM, so a wrong vector, EPC or CAUSE shows in the data TCM comparison as well as in the final EPC and CAUSE registers.
 
 Testbench
 ---------
 
 * An AXI4 memory with configurable backpressure and latency on every channel, read data reordering and interleaving across IDs, and SLVERR or DECERR on chosen address ranges, also once only.
 * A host on AXI4-Lite.
-* A JTAG probe, and for one test a DPI-C socket that lets OpenOCD drive the TAP over remote_bitbang. The socket is not written yet.
+* A JTAG probe (``dv/tb/pg_jtag_probe.sv``). In the ``jtag_openocd`` run the probe's pins follow OpenOCD instead, through a remote_bitbang server written in C and called over DPI-C (``dv/tb/pg_remote_bitbang.c``). The server listens on 127.0.0.1 at the port of ``+JTAG_PORT`` (0, the default, takes any free port) and never waits for OpenOCD. Each write or reset command is held for half a TCK period of 10 ns, and while no command waits the simulation advances in steps of the same length, so the ``clk`` domain keeps running between commands. A read command answers ``jtag_tdo`` as it stands before the rising edge. The system reset of the protocol has no pin in the testbench and is only reported.
 * A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
 * Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run.
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
+
+``make test-jtag_openocd-CONFIG`` starts the simulation and then OpenOCD with ``dv/tests/cases/jtag_openocd.cfg``, once the testbench has opened its socket and written a settings file with the port, the core, the register, the BYPASS pattern and the memory address and word. OpenOCD prints every result as a line that starts with ``pg``. After OpenOCD's quit command the testbench checks the memory model and the core states through the host and writes the lines it expects, with IDCODE from :doc:`interface`, the register value from the model and the memory word as the memory model holds it. The run passes only when the simulation and OpenOCD both exit 0 and the two sets of lines are equal, and a run where OpenOCD is not installed fails. How many cycles pass between OpenOCD's commands depends on the host's timing, so the bundle at which core 0 halts varies from run to run, and the run checks only values that do not depend on it. ``.ci/run`` installs OpenOCD when it is missing.
 
 At the end of every run that compares with the model, the testbench reads REROUTES, FALLBACK_CYCLES and FALLBACK_UNMARKED of every core through the host. With an empty map all three must be zero. With faults, REROUTES must be zero in delay-only mode, and FALLBACK_UNMARKED must equal FALLBACK_CYCLES, because these runs set no fallback mark.
 
@@ -113,9 +125,9 @@ Images are random bundles of every class in their legal slots, with NOPs (some w
 * a bundle whose operations can all stay where they are is left alone,
 * with a single fault, a bundle is marked only where an exhaustive search over all permutations finds none.
 
-The forwarding check models a fault-free core that runs the rewritten bundles in address order with the interlocks of :doc:`pipeline`, and derives from it each operand's candidates and paths. The issue cycle of a bundle comes from its interlocks as it was read, against the previous bundles as rewritten, so moves inside the bundle do not change it. At the first bundle of a loop body (three after a LOOP or LOOPR) the exhaustive search moves no register write onto a load-store unit, which is the engine's conservative rule there. The five bundles after an illegal bundle are checked without the forwarding rules and without the search, because the specification does not say how the engine times an illegal bundle. Runs with several faults report the engine's mark rate beside the exhaustive search's and do not fail on the difference.
+The forwarding check models a fault-free core that runs the rewritten bundles in address order with the interlocks of :doc:`pipeline`, and derives from it each operand's candidates and paths. The issue cycle of a bundle comes from its interlocks as it was read, against the previous bundles as rewritten, so moves inside the bundle do not change it. At the first bundle of a loop body (three after a LOOP or LOOPR) the exhaustive search moves no register write onto a load-store unit, and at the third bundle every operand read needs the write-back paths of both load-store units, which are the engine's conservative rules there. The five bundles after an illegal bundle are checked without the forwarding rules and without the search, because the specification does not say how the engine times an illegal bundle. Runs with several faults report the engine's mark rate beside the exhaustive search's and do not fail on the difference.
 
-The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
+The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, two shifts after a bundle with two loads with the shifter of unit 0 faulty (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
 
 With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,671 cycles at 6 units (``make unit-engine6-1``) and 6,604 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
 
@@ -294,7 +306,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``unit-engine2-1`` to ``unit-engine8-1`` (``engine_rotation``, ``engine_store_pair``, ``engine_random``, ``engine_time``)
      - the engine alone at 2 to 8 units (below): a rotation with no NOP slot, the two stores of DR-6, random images and fault maps against the permutation invariant and an exhaustive search, and the 1024-bundle time at 6 and 8 units
      - DR-6, DR-21
-     - pass at 2, 3, 4, 6, 7 and 8 units. ``unit-engine5-1`` is a known failure: in its bus error case the engine sends the first beat of a two-beat bundle write after the error answer and never the second
+     - pass at 2 to 8 units
    * - ``selftest_operator``, ``selftest_mux_path``, ``selftest_clean`` (``selftest_diagnosis``)
      - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot: diagnosis sets exactly the bits of :doc:`repair` (a faulty ALU also marks the paths from its unit, a faulty mux the operators of its unit and the paths into its operand, and the paths from its unit for operand A, whose mux carries the value the unit produces), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
      -
@@ -372,17 +384,29 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - not written as a test of its own. A chain runs in ``host`` and transfer errors in ``axi_err``, both known failures for other reasons
    * - ``irq_precise``
-     - interrupts around split bundles and delay slots, routing and priority
+     - a counted loop of random bundles with forward branches, some predicated, under one to three random repairable faults per core, each core's mode swapped between two rounds (reroute and split, delay only), with the fault maps written by the host before a host-started boot. One line per core, 31 pulses at offsets swept over 31 cycles, each taken before the next. Registers, data TCMs, AXI writes, EPC and CAUSE against the model, every take checked as above
      -
-     - not written yet, the cores do not take interrupts yet
+     - passes at the four builds
+   * - ``irq_loops``
+     - 45 pulses per core at swept offsets over a single loop, a nest with the inner end inside the outer body, a nest with both ends on one bundle, and a loop whose end lies in the first delay slot of a branch. The handlers use no loop level
+     -
+     - passes at the four builds
+   * - ``irq_priority``
+     - lines raised while a long handler holds the mask (a tie, then a lower priority, each after the RETI before), ENABLE off then on, a host clear of a pending line, a line routed to task 1 (taken by its core, or left pending on the one-core build), IRQ_ROUTE and IRQ_PENDING reads. Events: boot done, a core store into the register block (firewall refusal and bus error with CAUSE 2), an illegal bundle (on core 1, or core 0 on the one-core build), transfer done and error through XFER_0, and a refused host write of KEY. Boot error, all tasks ended and the ECC event are not raised
+     -
+     - passes at the four builds
+   * - ``irq_follows_task``
+     - task 1 needs a multiplier, every multiplier of core 1 is marked faulty, and the boot moves the task to another core (the model plans the move). Line 1, routed to task 1, is taken by the new core and never by core 1
+     -
+     - passes at default, maximal and hetero. Not run on the one-core build, which has no core to move the task to
    * - ``jtag`` (``jtag_tap``)
      - IDCODE after ``jtag_trst_n`` and after five TMS cycles, Capture-IR, BYPASS, an unknown code, TDO low outside the shift states, TAP state kept across ``rst_n``
      -
      - passes at the four builds
    * - ``jtag_openocd``
-     - OpenOCD over remote_bitbang reads IDCODE
+     - OpenOCD over remote_bitbang declares the TAP with its expected IDCODE, reads IDCODE, shifts a pattern through BYPASS, halts core 0 while cores 0 and 1 run endless loops and the others have halted, polls until STATUS is not BUSY and HALTED shows core 0, writes a word of external memory and reads it back, and reads a general register of core 0. The run fails on a differing or missing line, a time-out, or OpenOCD absent
      -
-     - not written yet, the socket is not written
+     - passes at the four builds
    * - ``debug_bringup``
      - the debug register after ``jtag_trst_n``, STATUS against the STATE register, MEM_WRITE and MEM_READ of a data TCM and of external memory, ERROR for the own data TCM window, OP 11 and above and a missing core, BP_WRITE and BP_READ, BUSY during ``rst_n`` and breakpoints cleared by it
      -

@@ -124,7 +124,7 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
 | mutants of the front end and the self-test | out of CI in this state. M62 is proved equivalent on the core, but the proof of M61 (forward selects of test-mode packets that no observation depends on) on the core did not finish within 1,800 s, because its differences stay hidden only while no load is in flight, so the load-store unit must stay in the proof. The proof of M25 on the front end with the program TCM's memory cut out did not finish within 1,800 s either. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
-| CI time | the last whole CI run measured on an idle machine took 26 minutes on 8 cores, against the aim of ten. Since then every top-level run loads the compiled model of its configuration (a short run of the maximal build took 4 to 5 s of processor time instead of 23 to 41 s), each mutant row compiles its tree once and shares make's job slots with the other runs, and the longest runs and rows start first. The whole run has not been measured again: on the shared machine, under a load average of 40 to 100, the `reset` and `axi_err` runs of the maximal build passed their wall-clock limit of 1,800 s (`DV_TIMEOUT`) and failed |
+| CI time | the last whole CI run measured took 26 minutes on 8 cores, against the aim of ten. Since then every top-level run loads the compiled model of its configuration (a short run of the maximal build took 4 to 5 s of processor time instead of 23 to 41 s), each mutant row compiles its tree once and shares make's job slots with the other runs, and the longest runs and rows start first. The whole run has not been measured again: on the shared machine, under a load average of 40 to 100, the `reset` and `axi_err` runs of the maximal build passed their wall-clock limit of 1,800 s (`DV_TIMEOUT`) and failed |
 | CORE CTRL START and HALT, host writes to a running core's program TCM | not exercised by any test yet |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

@@ -92,7 +92,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | top-level runs passing (directed, review, router, kernel and repair tests, three random and four random-fault seeds, at up to four builds) | 177 of 181, the 4 others (`host`, on IRQ_ROUTE) are listed known failures | all | `make test` |
 | unit testbench runs passing | 24 of 24 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI) | 26 minutes | ten minutes | `.ci/run` |
-| mutants (48 one-line faults, 42 of them in units in CI) | in CI: 35 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M20 and M62 proved, M25 and M61 without a verdict (proof time-out) | every row killed or proved, at most two waived | `make mutants` |
+| mutants (48 one-line faults, 42 of them in units in CI) | in CI: 35 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M62 proved, M20 proved on the fetch stage before its interrupt changes, M25 and M61 without a verdict (proof time-out) | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,665 cycles | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |

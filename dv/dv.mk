@@ -6,6 +6,8 @@ DV_TB_F := dv/tb/tb.f
 DV_KNOWN := dv/known_failures.txt
 DV_TOP := tb_top
 DV_TIMEOUT ?= 1800
+# compiled models, one per configuration, loaded by every run of that configuration
+DV_MODELS ?= $(DV_BUILD)/models
 
 ifndef SIM_COMMAND
 include tools/sim.mk
@@ -43,7 +45,17 @@ DV_RANDOM_INIT := smoke random3
 dv_test = $(if $(filter random%,$(1)),random,$(if $(filter fault_random%,$(1)),fault_random,$(1)))
 dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),$(if $(filter fault_random%,$(1)),$(patsubst fault_random%,%,$(1)),1))
 dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1))
-dv_results = $(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
+
+# make starts the runs in this order, so that no long run is left to the end: the largest configuration
+# first and, within one, the runs that took longest (a random initial state, repeated boots with self-test)
+DV_CONFIG_ORDER := maximal default hetero minimal
+DV_LONG_RUNS := smoke reset firewall boot_reset_repair selftest_mux_path boot_axi_errors axi_err \
+  boot_diagnosis_incomplete selftest_operator r2_merge_ext boot_guard_declined boot_one_fault_each boot_no_candidate \
+  r2_default_mix r2_pred_forward boot_cycles r2_uninit_store mutant_regs boot_master_stall dr1_write_port \
+  dr18_mac_chain boot_master_failure selftest_clean random3 random2 random1 router_reroute host fwd
+dv_ordered = $(filter $(DV_RUNS_$(1)),$(DV_LONG_RUNS)) $(filter-out $(DV_LONG_RUNS),$(DV_RUNS_$(1)))
+dv_results = $(foreach config,$(filter $(DV_CONFIGS),$(DV_CONFIG_ORDER)) $(filter-out $(DV_CONFIG_ORDER),$(DV_CONFIGS)), \
+  $(foreach run,$(call dv_ordered,$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
 
 DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
@@ -55,7 +67,7 @@ dv-force:
 # the summary can weigh each failure against the known-failures list
 $(DV_BUILD)/sim/%.result: dv-force
 	@mkdir -p $(@D)
-	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster)) \
+	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster),$(DV_MODELS)) \
 	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
 	@echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
 

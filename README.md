@@ -99,8 +99,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
-| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +265 ps, 94,478 cells | no negative slack | `make synth-core` |
-| one core, worst path by stage (endpoint group), slack | IF1 +335, IF2 +404, ID +444, RR +982, EX1 +272, EX2 +265, load-store unit +347 ps | no negative slack | `make synth-core` |
+| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps, 94,180 cells | no negative slack | `make synth-core` |
+| one core, worst path by stage (endpoint group), slack | IF1 +287, IF2 +339, ID +399, ID boundary registers +380, RR +1062, EX1 +208, EX2 +254, load-store unit +403 ps | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +217 ps (EX2 of core 0, forwarding select into the predicate file), 599,160 cells of which 48 RAM macros, no unit negative | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 

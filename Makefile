@@ -13,6 +13,7 @@ PARAMS_hetero := NUM_CORES=3 NUM_UNITS=4 NUM_REGS=32 UNIT_OPS=36\'h7EF6EB7EF
 
 include tools/tools.mk
 -include dv/dv.mk
+include dv/coverage.mk
 include dv/perf.mk
 include dv/unit/unit.mk
 include dv/formal/formal.mk

@@ -405,7 +405,7 @@ Runs outside the test list cover the other findings. ``make synth-core`` synthes
 Cover points
 ------------
 
-The cover points below make up the test plan's coverage. The bound checkers already hold some of them as cover properties, and the others wait for their units. No coverage run exists yet.
+The cover points below make up the test plan's coverage. The bound checkers hold some of them as cover properties, which ``make coverage`` counts, and the others are not written yet.
 
 * every operation, predicate sense, and predicate true and false
 * every forwarding source (result path, write-back path, register file) for every producer class
@@ -421,6 +421,35 @@ The cover points below make up the test plan's coverage. The bound checkers alre
 * each interrupt source taken, interrupt held off by a split and by delay slots
 * each AXI response code on reads and writes
 * each reset in mid-traffic
+
+Coverage
+--------
+
+``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage and the cover properties of the bound checkers, runs the top-level runs of the builds named in ``COV_CONFIGS`` (the default build unless set, with the run list of ``make test``), merges the coverage files of the runs, and keeps the points in ``rtl/``. Line points are statement blocks and case items, branch points are both arms of every ``if`` and every conditional operator, and a point counts once per module whichever instance reached it. Points listed in ``dv/coverage/exclusions.tsv`` are dropped, each entry with its file, lines, point type and reason, and an entry that matches no point fails the target. The target also fails when a run fails, when a step cannot run, and when line or branch coverage is under 90%. ``build/tb/coverage/files.tsv`` gives the figures per file and the cover properties that no run reached, and ``build/tb/coverage/annotate`` the annotated sources. The exclusion list is empty.
+
+At the minimal build the 42 runs of ``make coverage COV_CONFIGS=minimal`` all pass under Verilator and reach 90.1% of the line points (1,243 of 1,380) and 89.5% of the branch points (1,705 of 1,906) in ``rtl/``, with no exclusion, so the target fails on branches. Most of the missed points are in the global repair sequencing of ``pg_coord_global`` (69 of 128 branch points), which a single core runs only in part, in the firewall and in the debug module. Eleven of the 16 cover properties of the bound checkers are reached. The two of ``pg_debug_checker`` (drain with owed responses, aborted access) and three of ``pg_irq_checker`` are not. The default, maximal and heterogeneous builds have not been measured.
+
+The Verilator build of the top-level testbench is slow for three reasons. Verilator inlines each task of the testbench top at every call, because a task that reads the module's variables cannot be kept as a function of its own (``-fno-inline-funcs`` stops with IMPURE), so the test processes make up most of the generated C++: 85 MB at the minimal build and 129 MB at the default build without the fault plant, of which 29 MB is the design's clocked logic. Verilator also groups the C++ into as many compile units as build jobs, so a build with two jobs compiles two units of over 40 MB each. An earlier build at Verilator's default ``-Os`` did not finish within 25 minutes. The fault plant's per-bit forces, finally, double the verilation at the default build. The target therefore compiles at ``-O0`` in eight groups with four jobs (``COV_OPT``, ``COV_GROUPS``, ``COV_JOBS``), in a make step after the verilation, because Verilator holds its 3.1 GB of the default build until a build that it starts has ended, and the shared machine once ran out of memory there. Measured in CPU time on the shared 8-core machine at a load of 70 to 90, where wall-clock times were three to five times longer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - CPU time
+   * - verilation of the design alone, default build
+     - 40 s
+   * - verilation of the testbench without the plant's forces, default build
+     - 155 s
+   * - verilation of the testbench, default build
+     - about 300 s, in 3.1 GB of memory
+   * - verilation of the testbench, minimal build
+     - 92 s
+   * - C++ of the minimal build at ``-O0``, four jobs
+     - 374 s (8.7 minutes wall)
+   * - the 42 runs of the minimal build, three at a time
+     - 25 minutes (24 minutes wall)
+   * - C++ of the default build at ``-O0``, four jobs
+     - not finished when measured
 
 Formal properties
 -----------------
@@ -504,5 +533,5 @@ Measured targets
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
      - met: 32,333 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,800 at maximal (eight cores)
    * - 90% line and branch coverage
-     - ``make coverage``
-     - not yet measured, the coverage target is not in the Makefile yet
+     - ``make coverage`` (``COV_CONFIGS=minimal``)
+     - missed at the minimal build: lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion. The other builds have not been measured

@@ -8,9 +8,10 @@ COV_RUNS_default ?= $(DV_RUNS_default)
 COV_RUNS_minimal ?= $(DV_RUNS_minimal)
 COV_RUNS_maximal ?= $(DV_RUNS_maximal)
 COV_RUNS_hetero ?= $(DV_RUNS_hetero)
-COV_FLAGS ?= $(DV_VERILATOR_FLAGS) --coverage-line --coverage-user
+COV_FLAGS ?= $(filter-out --binary,$(DV_VERILATOR_FLAGS)) --cc --exe --main --timing --coverage-line --coverage-user
 COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 COV_JOBS ?= 4
+COV_GROUPS ?= 8
 
 cov_results = $(foreach config,$(COV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)),$(COV_BUILD)/$(config)/$(run).result))
 
@@ -18,11 +19,15 @@ cov_results = $(foreach config,$(COV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)
 
 coverage-build: $(foreach config,$(COV_CONFIGS),$(COV_BUILD)/$(config)/sim)
 
+# The C++ is compiled in a step of its own, so that the 3 GB that Verilator holds at the
+# default build are freed first, and at -O0, because the test processes are very large functions.
 $(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage.mk
 	@mkdir -p $(@D)
 	verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) -f $(DV_TB_F) -f $(DV_RTL_F) \
-	  $(DV_DEFINES_$*) -Mdir $(@D) -o sim --build-jobs $(COV_JOBS) $(addprefix -MAKEFLAGS ,$(COV_OPT)) \
+	  $(DV_DEFINES_$*) -Mdir $(@D) -o sim --output-groups $(COV_GROUPS) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	$(MAKE) -C $(@D) -f V$(DV_TOP).mk -j$(COV_JOBS) $(COV_OPT) sim >> $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # a run writes its own coverage file, and only a passing run's file is merged
 $(COV_BUILD)/%.result: $$(@D)/sim dv-force

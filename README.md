@@ -81,6 +81,7 @@ Outside CI:
 | `make boot-repair-cycles` | full boot repair with one operator fault on every core, at four and eight cores |
 | `make test-repair` | every self-test, boot-repair and firewall run at every build (`dv/tests/repair_tests.txt`) |
 | `make diagnosis` | localization of collapsed stuck-at faults in the synthesized unit operators by the self-test patterns, with kyupy (installed when missing) |
+| `make coverage` | line and branch coverage of `rtl/` from the top-level runs under Verilator at the builds of `COV_CONFIGS` (the default build unless set), with the exclusions of `dv/coverage/exclusions.tsv`; fails when a run fails or either figure is under 90% |
 | `make selftest-signatures` | regenerates the expected-signature table `rtl/core/pg_selftest_signatures.v` from the reference model |
 
 The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1, 2, 32), maximal (8, 8, 64) and heterogeneous (3 cores, 4 units, 32 registers, core 1 with a single multiplier).
@@ -96,6 +97,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,665 cycles | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
+| line and branch coverage of `rtl/`, minimal build, 42 runs under Verilator | lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion | 90% each | `make coverage COV_CONFIGS=minimal` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
@@ -130,8 +132,9 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
-| testbench under Verilator | the build of the top-level testbench with the fault plant did not finish within 25 minutes, so `make test-verilator` is not run, and line and branch coverage is not measured |
+| testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build's C++ compile had not finished when measured, and `make test-verilator` still builds at Verilator's -Os |
+| line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
-| coverage, place and route, equivalence checking, gate-level simulation | not run yet |
+| place and route, equivalence checking, gate-level simulation | not run yet |
 | OpenOCD test of the TAP | not written yet |

@@ -126,10 +126,10 @@ def mutate(text, seed):
     return new + ("//" + comment if comment else "")
 
 
-def draw(count, seed):
+def draw(count, seed, only=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    table = units()
+    table = {unit: entry for unit, entry in units().items() if not only or unit in only}
     per_kind = {"control": count // 2, "data": count - count // 2}
     pool = {"control": [], "data": []}
     for unit, (globs, test, _) in table.items():
@@ -512,6 +512,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--units", nargs="*", help="draw only in these units, for units added later")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
@@ -533,7 +534,7 @@ def main():
     record_parser.add_argument("--all", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.units)
         return 0
     if args.command == "list":
         chosen = selection(read_table(), [], args.all)

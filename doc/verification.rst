@@ -427,7 +427,7 @@ Coverage
 
 ``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage and the cover properties of the bound checkers, runs the top-level runs of the builds named in ``COV_CONFIGS`` (the default build unless set, with the run list of ``make test``), merges the coverage files of the runs, and keeps the points in ``rtl/``. Line points are statement blocks and case items, branch points are both arms of every ``if`` and every conditional operator, and a point counts once per module whichever instance reached it. Points listed in ``dv/coverage/exclusions.tsv`` are dropped, each entry with its file, lines, point type and reason, and an entry that matches no point fails the target. The target also fails when a run fails, when a step cannot run, and when line or branch coverage is under 90%. ``build/tb/coverage/files.tsv`` gives the figures per file and the cover properties that no run reached, and ``build/tb/coverage/annotate`` the annotated sources. The exclusion list is empty.
 
-At the minimal build the 42 runs of ``make coverage COV_CONFIGS=minimal`` all pass under Verilator and reach 90.1% of the line points (1,243 of 1,380) and 89.5% of the branch points (1,705 of 1,906) in ``rtl/``, with no exclusion, so the target fails on branches. Most of the missed points are in the global repair sequencing of ``pg_coord_global`` (69 of 128 branch points), which a single core runs only in part, in the firewall and in the debug module. Eleven of the 16 cover properties of the bound checkers are reached. The two of ``pg_debug_checker`` (drain with owed responses, aborted access) and three of ``pg_irq_checker`` are not. The default build compiles and ``isa_alu`` passes there, but its coverage runs have not been made, nor those of the maximal and heterogeneous builds.
+At the minimal build the 42 runs of ``make coverage COV_CONFIGS=minimal`` all pass under Verilator and reach 90.1% of the line points (1,243 of 1,380) and 89.5% of the branch points (1,705 of 1,906) in ``rtl/``, with no exclusion, so the target fails on branches. Most of the missed points are in the global repair sequencing of ``pg_coord_global`` (69 of 128 branch points), which a single core runs only in part, in the firewall and in the debug module. Eleven of the 16 cover properties of the bound checkers are reached. The two of ``pg_debug_checker`` (drain with owed responses, aborted access) and three of ``pg_irq_checker`` are not. The default build compiles and ``isa_alu`` and ``smoke`` pass there, but its full set of coverage runs has not been made, nor those of the maximal and heterogeneous builds.
 
 The Verilator build of the top-level testbench is slow for three reasons. Verilator inlines each task of the testbench top at every call, because a task that reads the module's variables cannot be kept as a function of its own (``-fno-inline-funcs`` stops with IMPURE), so the test processes make up most of the generated C++: 85 MB at the minimal build and 129 MB at the default build without the fault plant, of which 29 MB is the design's clocked logic. Verilator also groups the C++ into as many compile units as build jobs, so a build with two jobs compiles two units of over 40 MB each. An earlier build at Verilator's default ``-Os`` did not finish within 25 minutes. The fault plant's per-bit forces, finally, double the verilation at the default build. The target therefore compiles at ``-O0`` in eight groups with four jobs (``COV_OPT``, ``COV_GROUPS``, ``COV_JOBS``), in a make step after the verilation, because Verilator holds its 3.1 GB of the default build until a build that it starts has ended, and the shared machine once ran out of memory there. Measured in CPU time on the shared 8-core machine at a load of 70 to 90, where wall-clock times were three to five times longer:
 
@@ -450,8 +450,8 @@ The Verilator build of the top-level testbench is slow for three reasons. Verila
      - 25 minutes (24 minutes wall)
    * - C++ of the default build at ``-O0``, four jobs
      - not recorded. It finished 22 minutes after the verilation, with three of its four compile processes paused for 16 of them
-   * - ``isa_alu`` at the default build
-     - 31 s, 548 checks passed
+   * - ``isa_alu`` and ``smoke`` (from a random initial state) at the default build
+     - 31 s and 92 s, both pass
 
 Formal properties
 -----------------

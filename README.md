@@ -132,7 +132,7 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
-| testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` passes, but its coverage runs have not been made. `make test-verilator` still builds at Verilator's -Os |
+| testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` and `smoke` pass, but its full set of coverage runs has not been made. `make test-verilator` still builds at Verilator's -Os |
 | line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |

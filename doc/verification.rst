@@ -425,7 +425,7 @@ The cover points below make up the test plan's coverage. The bound checkers hold
 Coverage
 --------
 
-``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage and the cover properties of the bound checkers, runs the top-level runs of the builds named in ``COV_CONFIGS`` (the default build unless set, with the run list of ``make test``), merges the coverage files of the runs, and keeps the points in ``rtl/``. Line points are statement blocks and case items, branch points are both arms of every ``if`` and every conditional operator, and a point counts once per module whichever instance reached it. Points listed in ``dv/coverage/exclusions.tsv`` are dropped, each entry with its file, lines, point type and reason, and an entry that matches no point fails the target. The target also fails when a run fails, when a step cannot run, and when line or branch coverage is under 90%. ``build/tb/coverage/files.tsv`` gives the figures per file and the cover properties that no run reached, and ``build/tb/coverage/annotate`` the annotated sources. The exclusion list is empty.
+``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage and the cover properties of the bound checkers, runs the top-level runs of the builds named in ``COV_CONFIGS`` (the default build unless set, with the run list of ``make test``), merges the coverage files of the runs, and keeps the points in ``rtl/``. Line points are statement blocks and case items, branch points are both arms of every ``if`` and every conditional operator, and a point counts once per module and parameter set, whichever instance reached it. Points listed in ``dv/coverage/exclusions.tsv`` are dropped, each entry with its file, lines, point type and reason, and an entry that matches no point fails the target. The target also fails when a run fails, when a step cannot run, and when line or branch coverage is under 90%. ``build/tb/coverage/files.tsv`` gives the figures per file and the cover properties that no run reached, and ``build/tb/coverage/annotate`` the annotated sources. The exclusion list is empty.
 
 At the minimal build the 42 runs of ``make coverage COV_CONFIGS=minimal`` all pass under Verilator and reach 90.1% of the line points (1,243 of 1,380) and 89.5% of the branch points (1,705 of 1,906) in ``rtl/``, with no exclusion, so the target fails on branches. Most of the missed points are in the global repair sequencing of ``pg_coord_global`` (69 of 128 branch points), which a single core runs only in part, in the firewall and in the debug module. Eleven of the 16 cover properties of the bound checkers are reached. The two of ``pg_debug_checker`` (drain with owed responses, aborted access) and three of ``pg_irq_checker`` are not. The default build compiles and ``isa_alu`` and ``smoke`` pass there, but its full set of coverage runs has not been made, nor those of the maximal and heterogeneous builds.
 
@@ -444,8 +444,8 @@ The Verilator build of the top-level testbench is slow for three reasons. Verila
      - about 300 s, in 3.1 GB of memory
    * - verilation of the testbench, minimal build
      - 92 s
-   * - C++ of the minimal build at ``-O0``, four jobs
-     - 374 s (8.7 minutes wall)
+   * - whole build of the minimal testbench (``make coverage-build COV_CONFIGS=minimal``)
+     - 445 s (4.7 minutes wall at a load of about 30)
    * - the 42 runs of the minimal build, three at a time
      - 25 minutes (24 minutes wall)
    * - C++ of the default build at ``-O0``, four jobs

@@ -72,6 +72,11 @@ module pg_boundary_checker (
   assert property ($past(interrupt_mask) && !interrupt_mask |-> $past(reti_effect || run_start || mask_write))
   else $error("mask cleared without a RETI taking effect");
 
+  // reset leaves no handler active
+  a_mask_clear_after_reset :
+  assert property (disable iff (1'b0) $rose(rst_n) |-> !interrupt_mask)
+  else $error("interrupt mask set after reset");
+
   a_mask_write_while_halted :
   assert property (mask_write |-> core_halted)
   else $error("mask written while the core is not halted");

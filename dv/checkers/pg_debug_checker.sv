@@ -185,6 +185,11 @@ module pg_debug_checker #(
         {dbg_bp_enable[core*BP+:BP], dbg_bp_addr[core*BP*PC_W+:BP*PC_W]}
     ))
     else $error("a_bp_static");
+
+    // rst_n clears the breakpoints, also at the core's ports
+    a_bp_reset_clear :
+    assert property (@(posedge clk) $rose(rst_n) |-> dbg_bp_enable[core*BP+:BP] == '0)
+    else $error("a_bp_reset_clear");
   end
 
   c_abort_owed :

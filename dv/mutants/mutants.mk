@@ -5,7 +5,7 @@ MUTANT_LSU_RUNS := smoke isa_mem bank ecc
 MUTANT_CLUSTER_RUNS := smoke mutant_regs jtag reset multicore boot_cycles
 MUTANT_INTERRUPT_RUNS := irq_priority irq_precise irq_loops host
 MUTANT_DEBUG_RUNS := debug_bringup debug_halt_step jtag_reset_debug_access debug_rst_n
-MUTANT_BOUNDARY_RUNS := core_debug isa_ctrl isa_illegal irq_loops debug_halt_step host_halt_start
+MUTANT_BOUNDARY_RUNS := core_debug isa_ctrl isa_illegal irq_loops debug_halt_step host_halt_start router_reroute
 MUTANT_ROUTER_RUNS := router_reroute router_two_faults router_split_memory_order router_multi_cycle_split \
   router_hold_paths router_unit0_control router_unrepairable fault_random1
 

@@ -20,7 +20,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Tag compares, forwarding-fault lookup and a serial allocation of idle units take 3.25 ns in ID at 6 units and 4 ns at 8.
      - serious
      - Static capability is computed in IF2, and ID makes one reroute pick. Other operations are delayed.
-     - ``router_two_faults`` at default, maximal and hetero, passing. ``make synth-core`` with the router: ID +444 ps at 2.5 ns at the slow corner, the core's worst path +265 ps (EX2)
+     - ``router_two_faults`` at default, maximal and hetero, passing. ``make synth-core`` with the router: ID +399 ps at 2.5 ns at the slow corner, the core's worst path +208 ps (EX1)
    * - DR-3
      - Operand select, address add, decode, conflict test and macro steering overflow EX1, and the conflict stall reaches the front end after the bundle has moved on.
      - serious

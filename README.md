@@ -46,7 +46,7 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - Program rebinding engine per core: breadth-first search of the rebinding graph with rotations, forwarding and interlock checks against the previous bundles as rewritten, no exchange of two stores, fallback marks for bundles it cannot fix, and a known-answer check for the guard.
 - Repair coordinator: local phase on all cores in parallel (self-test, guard with key sequence, class check, load, rebinding), barrier with a time limit, election of a repair master, foreign repair of declined cores, task rebinding to a spare core or a swap partner, a progress watchdog with re-election, and release with each core's ENTRY written.
 - Region firewall in every crossbar initiator and on the host's register path, with repair privileges granted by the coordinator and refusals logged in FW_ADDR and FW_INFO.
-- Interrupt controller with 32 sources (the `irq_in` lines and nine cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core.
+- Interrupt controller with 32 sources (the `irq_in` lines and nine cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core. A core takes an interrupt at a bundle boundary outside delay slots and never between the issue cycles of a split bundle, with EPC, CAUSE, a mask until RETI and a vector per source.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a debug access register: halt, resume and single step of each core, four bundle-address breakpoints per core, register access of a halted core, and cluster memory access as a crossbar initiator, all across a four-phase handshake to the core clock (`doc/interface.rst`).
 
 Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix). The register header for software is `include/pg_regs.h`.
@@ -103,7 +103,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps, 94,180 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +287, IF2 +339, ID +399, ID boundary registers +380, RR +1062, EX1 +208, EX2 +254, load-store unit +403 ps | no negative slack | `make synth-core` |
-| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +217 ps (EX2 of core 0, forwarding select into the predicate file), 599,160 cells of which 48 RAM macros, no unit negative | no negative slack | `make synth` |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps (EX1 of core 2), 633,871 cells of which 97,275 registers and 48 RAM macros, no unit negative. Worst hold slack -19 ps, from the `m_axi_bresp` input into its skid register, with ideal clocks and before any hold fixing | no negative slack | `make synth` |
+| whole default cluster, worst setup slack per unit (endpoint group) | core stages: IF1 +224, IF2 +249, ID +254, ID boundary registers +297, RR +1,028, EX1 +208, EX2 +245, load-store unit +500. Self-test units +1,013, crossbar +838, AXI4 manager +1,296, host port +1,357, register block +1,175, interrupt controller +681, coordinator +1,025, transfer controllers +474, repair ports +1,381, engines +950, TAP +5,763 and debug TCK side +19,360 (20 ns TCK), debug clk side +1,011 ps | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
 The timing figures are from synthesis with ideal clocks and no wires. Place and route has not been run.
@@ -131,7 +132,7 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
 | testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` and `smoke` pass, but its full set of coverage runs has not been made. `make test-verilator` still builds at Verilator's -Os |
-| line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet |
+| line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet. `make coverage` is not part of `make ci`, because it misses the target and would take about as long again as the rest of CI |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
 | place and route, equivalence checking, gate-level simulation | not run yet |

@@ -544,7 +544,7 @@ Each property is also a concurrent assertion of the bound checker ``pg_router_ch
 Mutants
 -------
 
-The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets ``mutant-core``, ``mutant-lsu``, ``mutant-interconnect`` and ``mutant-cluster`` each run a group of the tests above. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. In ``mutants-ci`` every row is a make target of its own, so the rows share make's job slots with the other runs, and a last step writes their outcomes into the table. The runs of one row load a single compiled model of the mutated tree. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table. The README gives the outcomes of the last run. M01 and M55 are waived, each with its reason in the table, and the rows of the front end and the self-test stay out of CI while a proof among them has no verdict. ``mutants-ci`` keeps a recorded proof while the sources below the proof's top, without the modules cut out, and the macro definitions that they use are unchanged, so a macro added for other logic does not start the proof again.
+The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets (``mutant-core``, ``mutant-lsu``, ``mutant-interconnect``, ``mutant-cluster``, ``mutant-router``, ``mutant-selftest``, ``mutant-engine``, ``mutant-repair``, ``mutant-interrupts``, ``mutant-debug`` and ``mutant-boundary``) each run a group of the tests above, and ``dv/mutants/mutants.mk`` lists the runs of each. The rows of the interrupt controller, the debug module and the core's boundary logic were drawn after those units were built, with ``mutants.py draw --units``, which draws only in the units named and adds rows without rewriting any. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. In ``mutants-ci`` every row is a make target of its own, so the rows share make's job slots with the other runs, and a last step writes their outcomes into the table. The runs of one row load a single compiled model of the mutated tree. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table. The README gives the outcomes of the last run. M01 and M55 are waived, each with its reason in the table, and the rows of the front end and the self-test stay out of CI while a proof among them has no verdict. ``mutants-ci`` keeps a recorded proof while the sources below the proof's top, without the modules cut out, and the macro definitions that they use are unchanged, so a macro added for other logic does not start the proof again.
 
 Measured targets
 ----------------

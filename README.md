@@ -90,10 +90,10 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| top-level runs passing (directed, review, router, kernel and repair tests, three random and four random-fault seeds, at up to four builds) | 177 of 181, the 4 others (`host`, on IRQ_ROUTE) are listed known failures | all | `make test` |
-| unit testbench runs passing | 24 of 24 | all | `make unit` |
-| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI) | 26 minutes | ten minutes | `.ci/run` |
-| mutants (48 one-line faults, 42 of them in units in CI) | in CI: 35 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M62 proved, M20 proved on the fetch stage before its interrupt changes, M25 and M61 without a verdict (proof time-out) | every row killed or proved, at most two waived | `make mutants` |
+| top-level runs passing (directed, review, router, kernel, repair, interrupt, debug and OpenOCD tests, three random and four random-fault seeds, at up to four builds) | 224 of 224 | all | `make test` |
+| unit testbench runs passing | 27 of 27 | all | `make unit` |
+| whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI), fresh clone | 34 minutes | ten minutes | `.ci/run` |
+| mutants (56 one-line faults, 50 of them in units in CI) | in CI: 43 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M62 proved, M20 proved on the fetch stage before its interrupt changes, M25 and M61 without a verdict (proof time-out) | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,665 cycles | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
@@ -127,7 +127,7 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
 | mutants of the front end and the self-test | out of CI in this state. M62 is proved equivalent on the core, but the proof of M61 (forward selects of test-mode packets that no observation depends on) on the core did not finish within 1,800 s, because its differences stay hidden only while no load is in flight, so the load-store unit must stay in the proof. The proof of M25 on the front end with the program TCM's memory cut out did not finish within 1,800 s either. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
-| CI time | the last whole CI run measured took 26 minutes on 8 cores, against the aim of ten. Since then every top-level run loads the compiled model of its configuration (a short run of the maximal build took 4 to 5 s of processor time instead of 23 to 41 s), each mutant row compiles its tree once and shares make's job slots with the other runs, and the longest runs and rows start first. The whole run has not been measured again: on the shared machine, under a load average of 40 to 100, the `reset` and `axi_err` runs of the maximal build passed their wall-clock limit of 1,800 s (`DV_TIMEOUT`) and failed |
+| CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |

@@ -431,6 +431,18 @@ Coordinator, register block and firewall
      - repair ports, coordinator
      - NC
      -
+   * - ``xfer_abort``
+     - coordinator, transfer controllers (``abort``)
+     - NC
+     - one-cycle request, ignored by an idle controller
+   * - ``xfer_aborted``
+     - transfer controllers (``event_aborted``), coordinator
+     - NC
+     - one-cycle pulse when an abort is complete: nothing issued, no response owed
+   * - ``xfer_status_aborted``
+     - transfer controllers (``status_aborted``), register block
+     - NC
+     - STATUS.ABORTED of each XFER_k block
    * - ``repair_cfg``
      - register block, coordinator
      - 2

@@ -108,7 +108,7 @@ Parameters
 Default operator mix
 --------------------
 
-The default mix gives every unit an ALU, a shifter to units 0, 2 and ``NUM_UNITS-1``, and a multiply-accumulate operator to every unit except the last. The two load-store units are always ``NUM_UNITS-2`` and ``NUM_UNITS-1``. At six units:
+The default mix gives every unit an ALU and every unit except the last a multiply-accumulate operator. Unit 0 has a shifter, and so do units 2 and 3 where they are not load-store units. Below five units the last unit also gets a shifter, so that every build has two. The two load-store units are always ``NUM_UNITS-2`` and ``NUM_UNITS-1``. No shifter sits on a load-store unit where the build has room elsewhere, because the multi-cycle rule keeps a load-store unit from writing a register in the cycle after its load, and load-bound loops load in nearly every bundle, so such a unit is a poor twin for a single-cycle operator. At six units:
 
 .. list-table::
    :header-rows: 1
@@ -135,7 +135,7 @@ The default mix gives every unit an ALU, a shifter to units 0, 2 and ``NUM_UNITS
      -
    * - 3
      - yes
-     -
+     - yes
      - yes
      -
    * - 4
@@ -145,7 +145,7 @@ The default mix gives every unit an ALU, a shifter to units 0, 2 and ``NUM_UNITS
      - yes
    * - 5
      - yes
-     - yes
+     -
      -
      - yes
 
@@ -165,16 +165,16 @@ At other sizes the same rule gives:
      - 0
      - ``6'o37``
    * - 4
-     - 0, 2, 3
+     - 0, 3
      - 0 to 2
-     - ``12'o3757``
+     - ``12'o3557``
    * - 6
-     - 0, 2, 5
+     - 0, 2, 3
      - 0 to 4
-     - ``18'o355757``
+     - ``18'o157757``
    * - 8
-     - 0, 2, 7
+     - 0, 2, 3
      - 0 to 6
-     - ``24'o35555757``
+     - ``24'o15557757``
 
 The octal form shows one digit per unit, unit 0 last.

@@ -277,7 +277,14 @@ The barrier ends when every core has reported, or BARRIER_LIMIT cycles after boo
 
 A task needs global work when its core is guard declined (foreign repair) or self-repair failed (task rebinding). When no task needs global work, boot goes straight to release.
 
-BARRIER_LIMIT is compared with the cycle count that BOOT_CYCLES shows, so the table fetch counts towards it. A self-test, transfer or engine run that is still going when its core is stopped is not aborted. Its core no longer counts as reporting, and the firewall refuses its later privileged writes. Writes to data TCM words below 0xFF00 need no privilege, so a stopped transfer can still change them.
+BARRIER_LIMIT is compared with the cycle count that BOOT_CYCLES shows, so the table fetch counts towards it. When a core is stopped at the barrier, the coordinator aborts its transfer controller (Transfer abort below). Its core no longer counts as reporting, and the firewall refuses the later privileged writes of its self-test and engine. The global phase starts only after every aborted transfer controller has reported the abort complete.
+
+Transfer abort
+~~~~~~~~~~~~~~
+
+The coordinator aborts the transfer controller of a core stopped at the barrier, and that of a master that loses the role. An aborted controller issues no new request on its repair port. A write burst whose first beat has been sent is finished with every remaining beat's byte strobes clear, so it writes nothing more. The controller then takes the responses of every request already issued, drops their read data and writes nothing with it, and reports the abort complete. STATUS then shows ABORTED with BUSY, DONE and ERROR clear, and ERR_ADDR keeps its last value. An abort of an idle controller does nothing, and an abort ends no chain that software started through XFER_k CTRL outside boot, because the coordinator never aborts outside boot.
+
+A master that loses the role has its privileges withdrawn at once, so its engine's later writes to program TCMs and fallback marks are refused. The coordinator holds the next election until the revoked master's transfer controller has reported the abort complete, so no write of the old chain can land after the new master starts loading a core. A write already accepted by a data TCM or by the AXI4 manager before the abort still completes.
 
 Election
 ~~~~~~~~

@@ -121,7 +121,8 @@ package pg_tb_pkg;
     bit [2:0] ops;
     if (unit_ops == '0) begin
       ops = 3'b001;
-      if (unit == 0 || unit == 2 || unit == num_units - 1) ops[1] = 1'b1;
+      if (unit == 0 || ((unit == 2 || unit == 3) && unit < num_units - 2) ||
+          (unit == num_units - 1 && num_units < 5)) ops[1] = 1'b1;
       if (unit != num_units - 1) ops[2] = 1'b1;
       return ops;
     end

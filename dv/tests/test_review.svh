@@ -841,7 +841,8 @@
     word = '0;
     for (int unit = 0; unit < units; unit++) begin
       word[3*unit+OPS_ALU] = 1'b1;
-      word[3*unit+OPS_SHIFT] = (unit == 0 || unit == 2 || unit == units - 1);
+      word[3*unit+OPS_SHIFT] = (unit == 0 || ((unit == 2 || unit == 3) && unit < units - 2) ||
+                                (unit == units - 1 && units < 5));
       word[3*unit+OPS_MAC] = (unit != units - 1);
     end
     return word;
@@ -921,9 +922,9 @@
         expected = review_default_mix_word(NUM_UNITS);
         case (NUM_UNITS)
           2: table_word = 32'o37;
-          4: table_word = 32'o3757;
-          6: table_word = 32'o355757;
-          8: table_word = 32'o35555757;
+          4: table_word = 32'o3557;
+          6: table_word = 32'o157757;
+          8: table_word = 32'o15557757;
           default: table_word = expected;
         endcase
         if (table_word != expected)

@@ -234,6 +234,13 @@
 `define PG_XFER_STATUS      5'h08
 `define PG_XFER_ERR_ADDR    5'h0C
 
+// transfer controller STATUS bits
+`define PG_XFER_STATUS_BUSY    0
+`define PG_XFER_STATUS_DONE    1
+`define PG_XFER_STATUS_ERROR   2
+`define PG_XFER_STATUS_ABORTED 3
+`define PG_XFER_STATUS_CODE    4
+
 // transfer descriptor, four words
 `define PG_DESC_SRC         2'd0
 `define PG_DESC_DST         2'd1

@@ -15,7 +15,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_JOBS ?= 8
 SYNTH_FILES_pg_core := rtl/core/pg_core.f
-SYNTH_PARAMS_pg_core := -G UNIT_OPS=18\'o355757
+SYNTH_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
 SYNTH_FILES_pg_engine := rtl/cluster/pg_engine.f
 SYNTH_PARAMS_pg_engine := -G NUM_UNITS=$(or $(ENGINE_UNITS),6)
 

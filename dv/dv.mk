@@ -119,7 +119,21 @@ define dv_summary
 	[ $$unexpected -eq 0 ]
 endef
 
-test: $(call dv_results,sim)
+# CI's share: every run of the default build, and each run that the default build does not have at
+# the first other build that lists it. The other builds' share of the suite runs under Verilator in
+# the coverage target.
+dv_other_configs := minimal hetero maximal
+dv_ci_first = $(firstword $(foreach config,$(dv_other_configs),$(if $(filter $(1),$(DV_RUNS_$(config))),$(config))))
+dv_ci_extra = $(foreach run,$(sort $(foreach config,$(dv_other_configs),$(DV_RUNS_$(config)))), \
+  $(if $(filter $(run),$(DV_RUNS_default)),,$(DV_BUILD)/$(1)/$(call dv_ci_first,$(run))/$(run).result))
+DV_CI_RESULTS := $(filter $(DV_BUILD)/sim/default/%,$(call dv_results,sim)) $(call dv_ci_extra,sim)
+
+test: $(DV_CI_RESULTS)
+	$(call dv_summary,$(DV_CI_RESULTS),simulator)
+
+# every run at every build, and the repair list at every build it names (outside CI)
+.PHONY: test-full
+test-full: $(call dv_results,sim) unit test-repair
 	$(call dv_summary,$(call dv_results,sim),simulator)
 
 test-verilator: $(call dv_results,verilator)

@@ -17,12 +17,16 @@ module pg_xfer_checker #(
     input logic                        m_rsp_ready,
     input logic                        m_rsp_last,
     input logic                        direct_ready,
+    input logic                        abort,
     input logic                        status_busy,
     input logic                        status_done,
     input logic                        status_error,
+    input logic                        status_aborted,
     input logic [                 1:0] status_code,
     input logic                        event_done,
     input logic                        event_error,
+    input logic                        event_aborted,
+    input logic                        burst_active,
     input logic [$clog2(FIFO_DEPTH):0] reserved,
     input logic [$clog2(FIFO_DEPTH):0] data_count,
     input logic                        data_push,
@@ -40,9 +44,28 @@ module pg_xfer_checker #(
   logic [`PG_BUS_LEN_W:0] burst_beats;
   logic [`PG_BUS_AW-1:4] burst_next;
   logic burst_first;
+  logic abort_owed;
+  logic held_beat;
 
   assign request_fire = m_req_valid && m_req_ready;
   assign burst_first  = !burst_open;
+
+  // an abort is owed its answer from the cycle after the request. A beat that was waiting for
+  // ready when the abort came must go out unchanged, so it is told apart from later beats.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_owed <= 1'b0;
+      held_beat  <= 1'b0;
+    end else begin
+      if (abort && !abort_owed) begin
+        abort_owed <= 1'b1;
+        held_beat  <= m_req_valid && !m_req_ready;
+      end else begin
+        if (event_aborted) abort_owed <= 1'b0;
+        if (request_fire) held_beat <= 1'b0;
+      end
+    end
+  end
 
   // shadow of the write burst in progress, from the port alone
   always_ff @(posedge clk) begin
@@ -92,7 +115,8 @@ module pg_xfer_checker #(
   else $error("pg_xfer: read request without last");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_req_valid && m_req_write |-> m_req_wstrb == {`PG_BUS_SW{1'b1}})
+      m_req_valid && m_req_write |-> (m_req_wstrb == {`PG_BUS_SW{1'b1}}) ||
+      (abort_owed && (m_req_wstrb == {`PG_BUS_SW{1'b0}})))
   else $error("pg_xfer: write beat with partial strobes");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,6 +128,42 @@ module pg_xfer_checker #(
       m_req_valid && m_req_write |->
       m_req_last == ((burst_first ? 5'd1 : burst_beats + 1'b1) == {1'b0, m_req_len} + 1'b1))
   else $error("pg_xfer: write burst last flag does not match its length");
+
+  // abort: no new request, later burst beats write nothing, an answer once nothing is owed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_owed && m_req_valid && !held_beat |-> m_req_write && burst_open)
+  else $error("pg_xfer: new request after an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_owed && m_req_valid && m_req_write && !held_beat |-> m_req_wstrb == {`PG_BUS_SW{1'b0}})
+  else $error("pg_xfer: write beat with strobes set after an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_owed && !track_valid && !burst_active |-> ##[0:FIFO_DEPTH+2] event_aborted)
+  else $error("pg_xfer: abort not complete within %0d cycles of its last response", FIFO_DEPTH + 2);
+
+  assert property (@(posedge clk) disable iff (!rst_n) event_aborted |-> abort_owed)
+  else $error("pg_xfer: abort answered without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) event_aborted |-> !track_valid && !m_req_valid)
+  else $error("pg_xfer: abort answered with a request or response owed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_owed |-> !event_done && !event_error)
+  else $error("pg_xfer: aborted run reported done or error");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      status_aborted
+  ) |-> $past(
+      abort_owed
+  ) && event_aborted)
+  else $error("pg_xfer: STATUS.ABORTED set without an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n) status_aborted |-> !status_busy && !status_done && !status_error)
+  else $error("pg_xfer: STATUS.ABORTED with BUSY, DONE or ERROR");
+
+  cover property (@(posedge clk) disable iff (!rst_n) abort && burst_open && !m_req_last);
+  cover property (@(posedge clk) disable iff (!rst_n) abort && track_valid && !m_req_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(status_aborted));
 
   // buffer credits and the outstanding-request queue
   assert property (@(posedge clk) disable iff (!rst_n) int'(reserved) <= FIFO_DEPTH)
@@ -150,33 +210,37 @@ endmodule
 bind pg_xfer pg_xfer_checker #(
     .FIFO_DEPTH(FIFO_DEPTH)
 ) u_pg_xfer_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .m_req_valid (m_req_valid),
-    .m_req_ready (m_req_ready),
-    .m_req_addr  (m_req_addr),
-    .m_req_write (m_req_write),
-    .m_req_len   (m_req_len),
-    .m_req_last  (m_req_last),
-    .m_req_wdata (m_req_wdata),
-    .m_req_wstrb (m_req_wstrb),
-    .m_rsp_valid (m_rsp_valid),
-    .m_rsp_ready (m_rsp_ready),
-    .m_rsp_last  (m_rsp_last),
-    .direct_ready(direct_ready),
-    .status_busy (status_busy),
-    .status_done (status_done),
-    .status_error(status_error),
-    .status_code (status_code),
-    .event_done  (event_done),
-    .event_error (event_error),
-    .reserved    (reserved_reg),
-    .data_count  (data_count_reg),
-    .data_push   (data_push),
-    .data_ready  (data_ready),
-    .data_pop    (data_pop || data_discard),
-    .data_valid  (data_valid),
-    .track_push  (track_push),
-    .track_ready (track_ready),
-    .track_valid (track_valid)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_req_valid   (m_req_valid),
+    .m_req_ready   (m_req_ready),
+    .m_req_addr    (m_req_addr),
+    .m_req_write   (m_req_write),
+    .m_req_len     (m_req_len),
+    .m_req_last    (m_req_last),
+    .m_req_wdata   (m_req_wdata),
+    .m_req_wstrb   (m_req_wstrb),
+    .m_rsp_valid   (m_rsp_valid),
+    .m_rsp_ready   (m_rsp_ready),
+    .m_rsp_last    (m_rsp_last),
+    .direct_ready  (direct_ready),
+    .abort         (abort),
+    .status_busy   (status_busy),
+    .status_done   (status_done),
+    .status_error  (status_error),
+    .status_aborted(status_aborted),
+    .status_code   (status_code),
+    .event_done    (event_done),
+    .event_error   (event_error),
+    .event_aborted (event_aborted),
+    .burst_active  (burst_active_reg),
+    .reserved      (reserved_reg),
+    .data_count    (data_count_reg),
+    .data_push     (data_push),
+    .data_ready    (data_ready),
+    .data_pop      (data_pop || data_discard),
+    .data_valid    (data_valid),
+    .track_push    (track_push),
+    .track_ready   (track_ready),
+    .track_valid   (track_valid)
 );

@@ -16,13 +16,17 @@ module pg_xfer #(
     input  wire [`PG_BUS_AW-1:0] direct_destination,
     input  wire [          31:0] direct_length,
 
+    input wire abort,
+
     output wire                  status_busy,
     output wire                  status_done,
     output wire                  status_error,
+    output wire                  status_aborted,
     output wire [           1:0] status_code,
     output wire [`PG_BUS_AW-1:0] error_address,
     output wire                  event_done,
     output wire                  event_error,
+    output wire                  event_aborted,
     output wire                  chain_mode,
 
     output wire                     m_req_valid,
@@ -51,6 +55,7 @@ module pg_xfer #(
   localparam [STATE_W-1:0] S_DESC_REQ = 3'd1;
   localparam [STATE_W-1:0] S_DESC_WAIT = 3'd2;
   localparam [STATE_W-1:0] S_REFUSE = 3'd3;
+  localparam [STATE_W-1:0] S_DRAIN = 3'd4;
   localparam [STATE_W-1:0] S_MOVE = 3'd5;
   localparam [STATE_W-1:0] S_NEXT = 3'd6;
 
@@ -78,19 +83,24 @@ module pg_xfer #(
   reg  [     LEN_W-1:0] req_len_reg;
   reg                   req_last_reg;
   reg  [`PG_BUS_DW-1:0] req_wdata_reg;
+  reg                   req_strobe_reg;
   reg                   active_reg;
 
   reg                   busy_reg;
   reg                   done_reg;
   reg                   failed_reg;
+  reg                   aborted_reg;
   reg  [           1:0] code_reg;
   reg  [    BEAT_W-1:0] error_address_reg;
   reg                   event_done_reg;
   reg                   event_error_reg;
+  reg                   event_aborted_reg;
 
   wire                  request_free;
   wire                  start_chain;
   wire                  start_direct;
+  wire                  abort_idle;
+  wire                  abort_take;
 
   wire [     LEN_W-1:0] read_boundary_len;
   wire [     LEN_W-1:0] read_count_len;
@@ -137,11 +147,16 @@ module pg_xfer #(
   wire                  finish_ok;
   wire                  finish_error;
   wire                  finish_refused;
+  wire                  finish_abort;
 
   assign request_free = !req_valid_reg || m_req_ready;
-  assign direct_ready = active_reg && (state_reg == S_IDLE) && !chain_start;
-  assign start_chain = (state_reg == S_IDLE) && chain_start;
+  assign direct_ready = active_reg && (state_reg == S_IDLE) && !chain_start && !abort;
+  assign start_chain = (state_reg == S_IDLE) && chain_start && !abort;
   assign start_direct = direct_valid && direct_ready;
+
+  // an abort of an idle controller is answered at once and changes nothing else
+  assign abort_idle = abort && (state_reg == S_IDLE);
+  assign abort_take = abort && (state_reg != S_IDLE) && (state_reg != S_DRAIN);
 
   // burst sizing: at most 16 beats and never across a 4 KB page
   assign read_boundary_len = (read_addr_reg[7:4] == 4'hF) ? ~read_addr_reg[3:0] : 4'hF;
@@ -165,11 +180,12 @@ module pg_xfer #(
   assign write_eligible = (state_reg == S_MOVE) && !error_seen_reg && !track_full &&
       (write_left_reg != {BEAT_W{1'b0}}) && (data_count_reg >= {{(CREDIT_W - LEN_W - 1) {1'b0}}, write_beats});
 
-  // request slot, one request per cycle
+  // request slot, one request per cycle. An abort stops new requests in its own cycle, but the
+  // beats of a write burst already started go out, with their strobes clear.
   assign issue_burst_beat = request_free && burst_active_reg;
-  assign issue_desc = request_free && !burst_active_reg && (state_reg == S_DESC_REQ);
-  assign issue_read = request_free && !burst_active_reg && read_eligible;
-  assign issue_write = request_free && !burst_active_reg && !read_eligible && write_eligible;
+  assign issue_desc = request_free && !burst_active_reg && (state_reg == S_DESC_REQ) && !abort;
+  assign issue_read = request_free && !burst_active_reg && read_eligible && !abort;
+  assign issue_write = request_free && !burst_active_reg && !read_eligible && write_eligible && !abort;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -210,6 +226,16 @@ module pg_xfer #(
   always @(posedge clk) begin
     if (issue_burst_beat || issue_write) begin
       req_wdata_reg <= data_front;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_strobe_reg <= 1'b0;
+    end else if (issue_write) begin
+      req_strobe_reg <= 1'b1;
+    end else if (issue_burst_beat) begin
+      req_strobe_reg <= !abort && (state_reg != S_DRAIN);
     end
   end
 
@@ -260,8 +286,9 @@ module pg_xfer #(
   assign data_push = response_read && (state_reg == S_MOVE) && !response_bad && !error_seen_reg;
   assign data_pop = issue_burst_beat || issue_write;
 
-  // after an error the beats left behind are dropped before the run ends
-  assign data_discard = (state_reg == S_MOVE) && error_seen_reg && !burst_active_reg && data_valid;
+  // after an error or an abort the beats left behind are dropped before the run ends
+  assign data_discard = (((state_reg == S_MOVE) && error_seen_reg) || (state_reg == S_DRAIN)) &&
+      !burst_active_reg && data_valid;
 
   pg_fifo #(
       .WIDTH(`PG_BUS_DW),
@@ -290,7 +317,7 @@ module pg_xfer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       reserved_reg <= {CREDIT_W{1'b0}};
-    end else if (finish_ok || finish_error) begin
+    end else if (finish_ok || finish_error || finish_abort) begin
       reserved_reg <= {CREDIT_W{1'b0}};
     end else if (issue_read) begin
       reserved_reg <= reserved_reg + {{(CREDIT_W - LEN_W - 1) {1'b0}}, read_beats};
@@ -314,10 +341,11 @@ module pg_xfer #(
 
   // end of a run
   assign move_quiet = track_empty && !burst_active_reg && !data_valid;
-  assign finish_ok = (state_reg == S_NEXT) && !(chain_mode_reg && (next_desc_reg != {BEAT_W{1'b0}}));
-  assign finish_refused = (state_reg == S_REFUSE) ||
-      ((state_reg == S_DESC_WAIT) && response_read && (response_bad || !desc_aligned));
-  assign finish_error = ((state_reg == S_MOVE) && move_quiet && error_seen_reg) || finish_refused;
+  assign finish_ok = (state_reg == S_NEXT) && !(chain_mode_reg && (next_desc_reg != {BEAT_W{1'b0}})) && !abort;
+  assign finish_refused = ((state_reg == S_REFUSE) ||
+      ((state_reg == S_DESC_WAIT) && response_read && (response_bad || !desc_aligned))) && !abort;
+  assign finish_error = ((state_reg == S_MOVE) && move_quiet && error_seen_reg && !abort) || finish_refused;
+  assign finish_abort = (state_reg == S_DRAIN) && move_quiet;
 
   always @(*) begin
     state_next = state_reg;
@@ -353,8 +381,16 @@ module pg_xfer #(
       S_NEXT: begin
         state_next = finish_ok ? S_IDLE : S_DESC_REQ;
       end
+      S_DRAIN: begin
+        if (finish_abort) begin
+          state_next = S_IDLE;
+        end
+      end
       default: state_next = S_IDLE;
     endcase
+    if (abort_take) begin
+      state_next = S_DRAIN;
+    end
   end
 
   always @(posedge clk) begin
@@ -440,18 +476,25 @@ module pg_xfer #(
       busy_reg          <= 1'b0;
       done_reg          <= 1'b0;
       failed_reg        <= 1'b0;
+      aborted_reg       <= 1'b0;
       code_reg          <= 2'b00;
       error_address_reg <= {BEAT_W{1'b0}};
       event_done_reg    <= 1'b0;
       event_error_reg   <= 1'b0;
+      event_aborted_reg <= 1'b0;
     end else begin
-      event_done_reg  <= finish_ok;
-      event_error_reg <= finish_error;
+      event_done_reg    <= finish_ok;
+      event_error_reg   <= finish_error;
+      event_aborted_reg <= finish_abort || abort_idle;
       if (start_chain || start_direct) begin
-        busy_reg   <= 1'b1;
-        done_reg   <= 1'b0;
-        failed_reg <= 1'b0;
-        code_reg   <= 2'b00;
+        busy_reg    <= 1'b1;
+        done_reg    <= 1'b0;
+        failed_reg  <= 1'b0;
+        aborted_reg <= 1'b0;
+        code_reg    <= 2'b00;
+      end else if (finish_abort) begin
+        busy_reg    <= 1'b0;
+        aborted_reg <= 1'b1;
       end else if (finish_ok) begin
         busy_reg <= 1'b0;
         done_reg <= 1'b1;
@@ -470,24 +513,26 @@ module pg_xfer #(
   end
 
   // a ready that the credits make redundant
-  assign unused_inputs = ^{chain_descriptor[3:0], data_ready};
+  assign unused_inputs  = ^{chain_descriptor[3:0], data_ready};
 
-  assign status_busy   = busy_reg;
-  assign status_done   = done_reg;
-  assign status_error  = failed_reg;
-  assign status_code   = code_reg;
-  assign error_address = {error_address_reg, 4'b0000};
-  assign event_done    = event_done_reg;
-  assign event_error   = event_error_reg;
-  assign chain_mode    = chain_mode_reg;
+  assign status_busy    = busy_reg;
+  assign status_done    = done_reg;
+  assign status_error   = failed_reg;
+  assign status_aborted = aborted_reg;
+  assign status_code    = code_reg;
+  assign error_address  = {error_address_reg, 4'b0000};
+  assign event_done     = event_done_reg;
+  assign event_error    = event_error_reg;
+  assign event_aborted  = event_aborted_reg;
+  assign chain_mode     = chain_mode_reg;
 
-  assign m_req_valid   = req_valid_reg;
-  assign m_req_addr    = {req_beat_reg, 4'b0000};
-  assign m_req_write   = req_write_reg;
-  assign m_req_len     = req_len_reg;
-  assign m_req_last    = req_last_reg;
-  assign m_req_wdata   = req_wdata_reg;
-  assign m_req_wstrb   = {`PG_BUS_SW{req_write_reg}};
-  assign m_rsp_ready   = active_reg;
+  assign m_req_valid    = req_valid_reg;
+  assign m_req_addr     = {req_beat_reg, 4'b0000};
+  assign m_req_write    = req_write_reg;
+  assign m_req_len      = req_len_reg;
+  assign m_req_last     = req_last_reg;
+  assign m_req_wdata    = req_wdata_reg;
+  assign m_req_wstrb    = {`PG_BUS_SW{req_write_reg && req_strobe_reg}};
+  assign m_rsp_ready    = active_reg;
 
 endmodule

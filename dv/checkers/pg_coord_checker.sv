@@ -26,6 +26,8 @@ module pg_coord_checker #(
     input logic [            NUM_CORES-1:0] xfer_direct_ready,
     input logic [         NUM_CORES*32-1:0] xfer_direct_destination,
     input logic [            NUM_CORES-1:0] xfer_event_done,
+    input logic [            NUM_CORES-1:0] xfer_abort,
+    input logic [            NUM_CORES-1:0] xfer_aborted,
     input logic [            NUM_CORES-1:0] engine_start,
     input logic [          NUM_CORES*3-1:0] engine_target,
     input logic [            NUM_CORES-1:0] engine_done,
@@ -47,6 +49,13 @@ module pg_coord_checker #(
   logic [NUM_CORES*3-1:0] pending_core;
   logic [NUM_CORES*3-1:0] engine_core;
   logic [  NUM_CORES-1:0] engine_global;
+  logic [  NUM_CORES-1:0] abort_owed;
+
+  // aborts sent to the transfer controllers and not answered yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) abort_owed <= '0;
+    else abort_owed <= (abort_owed & ~xfer_aborted) | xfer_abort;
+  end
 
   // shadow of the global phase's loads and rebinds per destination core, restarted by a new master
   always_ff @(posedge clk) begin
@@ -99,6 +108,23 @@ module pg_coord_checker #(
       (rebound[remap_value] || !repair_cfg[1] || fmap_empty[remap_value]))
   else $error("coordinator: REMAP written for core %0d before its reload and rebind", remap_value);
 
+  // aborts: only during boot, the global phase and every election wait for their answers
+  assert property (@(posedge clk) disable iff (!rst_n) (xfer_abort != '0) |-> boot_running)
+  else $error("coordinator: transfer controller aborted outside boot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) global_start |-> (abort_owed | xfer_abort) == '0)
+  else
+    $error(
+        "coordinator: global phase started with an abort unanswered (0x%h)", abort_owed | xfer_abort
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      master_valid
+  ) |-> (abort_owed | xfer_abort) == '0)
+  else
+    $error("coordinator: master elected with an abort unanswered (0x%h)", abort_owed | xfer_abort);
+
+  cover property (@(posedge clk) disable iff (!rst_n) abort_owed != '0);
   cover property (@(posedge clk) disable iff (!rst_n) $rose(master_valid));
   cover property (@(posedge clk) disable iff (!rst_n) global_revoke != '0);
   cover property (@(posedge clk) disable iff (!rst_n) remap_write);
@@ -106,6 +132,12 @@ module pg_coord_checker #(
   for (genvar k = 0; k < NUM_CORES; k++) begin : g_core
     assert property (@(posedge clk) disable iff (!rst_n) rights_master[k] |-> master_valid && (master == k))
     else $error("coordinator: core %0d has master privilege but is not the master", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n) abort_owed[k] |-> !xfer_direct_valid[k])
+    else $error("coordinator: transfer requested from controller %0d while its abort is owed", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n) xfer_aborted[k] |-> abort_owed[k])
+    else $error("coordinator: abort answer from controller %0d without an abort", k);
 
     assert property (@(posedge clk) disable iff (!rst_n) !(local_xfer_valid[k] && use_global[k]))
     else $error("coordinator: local and global phase both request transfer controller %0d", k);
@@ -161,6 +193,8 @@ bind pg_coord pg_coord_checker #(
     .xfer_direct_ready      (xfer_direct_ready),
     .xfer_direct_destination(xfer_direct_destination),
     .xfer_event_done        (xfer_event_done),
+    .xfer_abort             (xfer_abort),
+    .xfer_aborted           (xfer_aborted),
     .engine_start           (engine_start),
     .engine_target          (engine_target),
     .engine_done            (engine_done),

@@ -268,6 +268,9 @@ module pg_cluster #(
   wire [                   NUM_CORES*AW-1:0] xfer_error_address;
   wire [                      NUM_CORES-1:0] xfer_event_done;
   wire [                      NUM_CORES-1:0] xfer_event_error;
+  wire [                      NUM_CORES-1:0] xfer_abort;
+  wire [                      NUM_CORES-1:0] xfer_aborted;
+  wire [                      NUM_CORES-1:0] xfer_status_aborted;
   wire [                      NUM_CORES-1:0] xfer_chain_mode;
   wire [                      NUM_CORES-1:0] xfer_direct_valid;
   wire [                      NUM_CORES-1:0] xfer_direct_ready;
@@ -494,13 +497,16 @@ module pg_cluster #(
           .direct_source     (xfer_direct_source[gk*AW+:AW]),
           .direct_destination(xfer_direct_destination[gk*AW+:AW]),
           .direct_length     (xfer_direct_length[gk*32+:32]),
+          .abort             (xfer_abort[gk]),
           .status_busy       (xfer_busy[gk]),
           .status_done       (xfer_done[gk]),
           .status_error      (xfer_error[gk]),
+          .status_aborted    (xfer_status_aborted[gk]),
           .status_code       (xfer_code[gk*2+:2]),
           .error_address     (xfer_error_address[gk*AW+:AW]),
           .event_done        (xfer_event_done[gk]),
           .event_error       (xfer_event_error[gk]),
+          .event_aborted     (xfer_aborted[gk]),
           .chain_mode        (xfer_chain_mode[gk]),
           .m_req_valid       (client_req_valid[gk*CLIENTS+CLIENT_XFER]),
           .m_req_ready       (client_req_ready[gk*CLIENTS+CLIENT_XFER]),
@@ -822,6 +828,7 @@ module pg_cluster #(
       .xfer_busy             (xfer_busy),
       .xfer_done             (xfer_done),
       .xfer_error            (xfer_error),
+      .xfer_status_aborted   (xfer_status_aborted),
       .xfer_code             (xfer_code),
       .xfer_error_address    (xfer_error_address),
       .fmap_op               (fmap_op),
@@ -921,6 +928,8 @@ module pg_cluster #(
       .xfer_direct_length     (xfer_direct_length),
       .xfer_event_done        (xfer_event_done),
       .xfer_event_error       (xfer_event_error),
+      .xfer_abort             (xfer_abort),
+      .xfer_aborted           (xfer_aborted),
       .selftest_start         (selftest_start),
       .guard_start            (guard_start),
       .selftest_done          (selftest_done),
@@ -1093,12 +1102,9 @@ module pg_cluster #(
   );
 
   // halt requests of the register block and the debug module
-  assign core_halt_req = coord_halt_req | dbg_halt_req;
+  assign core_halt_req  = coord_halt_req | dbg_halt_req;
 
   // signals with no consumer in this build
-  assign unused_signals = ^{
-    tgt_req_id[0+:PORT_AXI*IW],
-    selftest_busy
-  };
+  assign unused_signals = ^{tgt_req_id[0+:PORT_AXI*IW], selftest_busy};
 
 endmodule

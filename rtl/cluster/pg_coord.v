@@ -61,6 +61,8 @@ module pg_coord #(
     output wire [        NUM_CORES*32-1:0] xfer_direct_length,
     input  wire [           NUM_CORES-1:0] xfer_event_done,
     input  wire [           NUM_CORES-1:0] xfer_event_error,
+    output wire [           NUM_CORES-1:0] xfer_abort,
+    input  wire [           NUM_CORES-1:0] xfer_aborted,
 
     output wire [NUM_CORES-1:0] selftest_start,
     output wire [NUM_CORES-1:0] guard_start,
@@ -133,6 +135,7 @@ module pg_coord #(
   localparam [GLOBAL_W-1:0] G_GLOBAL = 4'd12;
   localparam [GLOBAL_W-1:0] G_RELEASE = 4'd13;
   localparam [GLOBAL_W-1:0] G_ABORT = 4'd14;
+  localparam [GLOBAL_W-1:0] G_DRAIN = 4'd15;
 
   reg     [            GLOBAL_W-1:0] global_reg;
   reg     [            GLOBAL_W-1:0] global_next;
@@ -146,6 +149,8 @@ module pg_coord #(
   reg                                event_error_reg;
   reg                                event_ended_reg;
   reg                                all_ended_reg;
+  reg     [           NUM_CORES-1:0] stop_abort_reg;
+  reg     [           NUM_CORES-1:0] abort_owed_reg;
 
   reg     [              BEAT_W-1:0] fetch_addr_reg;
   reg     [                 LEN_W:0] fetch_left_reg;
@@ -324,7 +329,12 @@ module pg_coord #(
         end
       end
       G_BARRIER: begin
-        global_next = G_GLOBAL_START;
+        global_next = G_DRAIN;
+      end
+      G_DRAIN: begin
+        if ((abort_owed_reg | stop_abort_reg) == {NUM_CORES{1'b0}}) begin
+          global_next = G_GLOBAL_START;
+        end
       end
       G_GLOBAL_START: begin
         global_next = G_GLOBAL;
@@ -541,6 +551,19 @@ module pg_coord #(
     end
   end
 
+  // transfer aborts of the cores stopped at the barrier and of a revoked master
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_abort_reg <= {NUM_CORES{1'b0}};
+      abort_owed_reg <= {NUM_CORES{1'b0}};
+    end else begin
+      stop_abort_reg <= barrier_cut ? ~reported : {NUM_CORES{1'b0}};
+      abort_owed_reg <= (abort_owed_reg & ~xfer_aborted) | xfer_abort;
+    end
+  end
+
+  assign xfer_abort = stop_abort_reg | global_revoke;
+
   // boot status and events
   assign all_ended = (released_mask_reg != {NUM_CORES{1'b0}}) &&
       ((tasks_ended_reg & released_mask_reg) == released_mask_reg);
@@ -751,6 +774,7 @@ module pg_coord #(
       .xfer_ready       (xfer_direct_ready),
       .xfer_done        (xfer_event_done),
       .xfer_error       (xfer_event_error),
+      .xfer_aborted     (xfer_aborted),
       .engine_done      (engine_done),
       .engine_error     (engine_error),
       .engine_progress  (engine_progress),

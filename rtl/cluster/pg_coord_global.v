@@ -27,6 +27,7 @@ module pg_coord_global #(
     input wire [NUM_CORES-1:0] xfer_ready,
     input wire [NUM_CORES-1:0] xfer_done,
     input wire [NUM_CORES-1:0] xfer_error,
+    input wire [NUM_CORES-1:0] xfer_aborted,
     input wire [NUM_CORES-1:0] engine_done,
     input wire [NUM_CORES-1:0] engine_error,
     input wire [NUM_CORES-1:0] engine_progress,
@@ -84,6 +85,7 @@ module pg_coord_global #(
   localparam [STATE_W-1:0] S_COMMIT = 5'd13;
   localparam [STATE_W-1:0] S_COMMIT_SWAP = 5'd14;
   localparam [STATE_W-1:0] S_FINISH = 5'd15;
+  localparam [STATE_W-1:0] S_ABORT_WAIT = 5'd16;
 
   // kind of the work item
   localparam KIND_W = 2;
@@ -155,6 +157,7 @@ module pg_coord_global #(
   wire                    master_xfer_ready;
   wire                    master_xfer_done;
   wire                    master_xfer_error;
+  wire                    master_xfer_aborted;
   wire                    master_engine_done;
   wire                    master_engine_error;
   wire                    master_lost;
@@ -259,6 +262,7 @@ module pg_coord_global #(
   assign master_xfer_ready = pick(xfer_ready, master_reg);
   assign master_xfer_done = pick(xfer_done, master_reg);
   assign master_xfer_error = pick(xfer_error, master_reg);
+  assign master_xfer_aborted = pick(xfer_aborted, master_reg);
   assign master_engine_done = pick(engine_done, master_reg);
   assign master_engine_error = pick(engine_error, master_reg) && !engine_start_reg;
   assign master_progress = pick(repair_progress, master_reg) || pick(engine_progress, master_reg);
@@ -321,9 +325,15 @@ module pg_coord_global #(
     if (start) begin
       state_next = any_work ? S_ELECT : S_FINISH;
     end else if (master_lost) begin
-      state_next = S_ELECT;
+      state_next = S_ABORT_WAIT;
     end else begin
       case (state_reg)
+        // the revoked master's transfer controller must be quiet before another master loads a core
+        S_ABORT_WAIT: begin
+          if (master_xfer_aborted) begin
+            state_next = S_ELECT;
+          end
+        end
         S_ELECT: begin
           state_next = S_SCAN;
         end
@@ -647,7 +657,7 @@ module pg_coord_global #(
   assign master = master_reg;
   assign master_valid = master_valid_reg;
   assign elections = elections_reg;
-  assign electing = (state_reg == S_ELECT);
+  assign electing = (state_reg == S_ELECT) || (state_reg == S_ABORT_WAIT);
   assign busy = (state_reg != S_IDLE);
   assign done = done_reg;
 

@@ -40,6 +40,7 @@ module pg_core_regs #(
     input  wire [           NUM_CORES-1:0] xfer_busy,
     input  wire [           NUM_CORES-1:0] xfer_done,
     input  wire [           NUM_CORES-1:0] xfer_error,
+    input  wire [           NUM_CORES-1:0] xfer_status_aborted,
     input  wire [         NUM_CORES*2-1:0] xfer_code,
     input  wire [NUM_CORES*`PG_BUS_AW-1:0] xfer_error_address
 );
@@ -130,7 +131,14 @@ module pg_core_regs #(
 
       assign xfer_view[gk*4*WORD_W+:4*WORD_W] = {
         xfer_error_address[`PG_BUS_AW*gk+:`PG_BUS_AW],
-        {26'd0, xfer_code[2*gk+:2], 1'b0, xfer_error[gk], xfer_done[gk], xfer_busy[gk]},
+        {
+          26'd0,
+          xfer_code[2*gk+:2],
+          xfer_status_aborted[gk],
+          xfer_error[gk],
+          xfer_done[gk],
+          xfer_busy[gk]
+        },
         32'd0,
         descriptor_reg[gk]
       };

@@ -88,6 +88,8 @@ module coord_unit_tb #(
   logic [NC*32-1:0] xfer_direct_length;
   logic [NC-1:0] xfer_event_done;
   logic [NC-1:0] xfer_event_error;
+  logic [NC-1:0] xfer_abort;
+  logic [NC-1:0] xfer_aborted;
   logic [NC-1:0] selftest_start;
   logic [NC-1:0] guard_start;
   logic [NC-1:0] selftest_done;
@@ -134,6 +136,9 @@ module coord_unit_tb #(
   bit error_once;
   bit error_armed;
   int stall_xfer_core;
+  logic [31:0] stall_source;
+  bit stall_armed;
+  int abort_drain;
 
   transfer_t transfers[$];
   rebind_t rebinds[$];
@@ -146,6 +151,10 @@ module coord_unit_tb #(
   longint guard_pass_at[NC];
   bit saw_progress_rebound[NC];
   bit master_was_valid;
+  longint abort_at[NC];
+  longint aborted_at[NC];
+  int abort_count[NC];
+  longint election_at[$];
 
   pg_coord #(
       .NUM_CORES(NC),
@@ -204,6 +213,8 @@ module coord_unit_tb #(
       .xfer_direct_length     (xfer_direct_length),
       .xfer_event_done        (xfer_event_done),
       .xfer_event_error       (xfer_event_error),
+      .xfer_abort             (xfer_abort),
+      .xfer_aborted           (xfer_aborted),
       .selftest_start         (selftest_start),
       .guard_start            (guard_start),
       .selftest_done          (selftest_done),
@@ -267,6 +278,7 @@ module coord_unit_tb #(
     int guard_left;
     int engine_left;
     int xfer_left;
+    int abort_left;
     int engine_job;
     int xfer_job;
     bit diag_late;
@@ -280,6 +292,7 @@ module coord_unit_tb #(
       engine_progress[k]  <= 1'b0;
       xfer_event_done[k]  <= 1'b0;
       xfer_event_error[k] <= 1'b0;
+      xfer_aborted[k]     <= 1'b0;
       repair_progress[k]  <= 1'b0;
       if (!rst_n) begin
         core_running[k] <= 1'b0;
@@ -290,6 +303,7 @@ module coord_unit_tb #(
         guard_left <= 0;
         engine_left <= 0;
         xfer_left <= 0;
+        abort_left <= 0;
         diag_done[k] <= 1'b0;
         engine_kat_pass[k] <= 1'b0;
         guard_port_pass[k] <= 1'b0;
@@ -378,8 +392,26 @@ module coord_unit_tb #(
           engine_progress[k] <= engine_left[0];
         end
 
-        // transfer controller, a beat of progress every cycle
-        if (xfer_direct_valid[k] && xfer_direct_ready[k]) begin
+        // transfer controller, a beat of progress every cycle. An abort of a running move
+        // drains for abort_drain cycles, one of an idle controller is answered at once.
+        if (xfer_abort[k]) begin
+          abort_count[k]++;
+          if (abort_at[k] < 0) abort_at[k] = cycle;
+          if (xfer_left != 0) begin
+            xfer_left  <= 0;
+            abort_left <= abort_drain;
+            transfers[xfer_job].error = 1'b1;
+          end else begin
+            xfer_aborted[k] <= 1'b1;
+            aborted_at[k] = cycle;
+          end
+        end else if (abort_left == 1) begin
+          abort_left <= 0;
+          xfer_aborted[k] <= 1'b1;
+          aborted_at[k] = cycle;
+        end else if (abort_left > 1) begin
+          abort_left <= abort_left - 1;
+        end else if (xfer_direct_valid[k] && xfer_direct_ready[k]) begin
           transfer_t move;
           move.initiator = k;
           move.source = xfer_direct_source[32*k+:32];
@@ -391,6 +423,10 @@ module coord_unit_tb #(
           transfers.push_back(move);
           xfer_job  <= transfers.size() - 1;
           xfer_left <= (stall_xfer_core == k) ? -1 : int'(move.length >> 4) + 3;
+          if (stall_armed && move.source == stall_source) begin
+            xfer_left <= -1;
+            stall_armed = 1'b0;
+          end
         end else if (xfer_left == 1) begin
           xfer_left <= 0;
           transfers[xfer_job].finish = cycle;
@@ -408,7 +444,8 @@ module coord_unit_tb #(
       end
     end
 
-    assign xfer_direct_ready[k] = rst_n && (xfer_left == 0) && !xfer_event_done[k] && !xfer_event_error[k];
+    assign xfer_direct_ready[k] = rst_n && (xfer_left == 0) && (abort_left == 0) && !xfer_abort[k] &&
+        !xfer_event_done[k] && !xfer_event_error[k] && !xfer_aborted[k];
 
     always @(posedge clk) begin
       if (rst_n && guard_port_pass[k] && engine_kat_pass[k] && guard_pass_at[k] < 0)
@@ -418,8 +455,10 @@ module coord_unit_tb #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && !master_was_valid && coord_status[3])
+    if (rst_n && !master_was_valid && coord_status[3]) begin
       $display("%0d: master %0d elected", cycle, coord_status[2:0]);
+      election_at.push_back(cycle);
+    end
     if (rst_n && master_was_valid && !coord_status[3])
       $display("%0d: master %0d lost its role", cycle, coord_status[2:0]);
     master_was_valid <= rst_n && coord_status[3];
@@ -465,6 +504,10 @@ module coord_unit_tb #(
     error_once = 1'b0;
     error_armed = 1'b0;
     stall_xfer_core = -1;
+    stall_source = '0;
+    stall_armed = 1'b0;
+    abort_drain = 30;
+    election_at.delete();
     transfers.delete();
     rebinds.delete();
     remaps.delete();
@@ -483,6 +526,9 @@ module coord_unit_tb #(
       guard_count[k] = 0;
       guard_pass_at[k] = -1;
       saw_progress_rebound[k] = 1'b0;
+      abort_at[k] = -1;
+      aborted_at[k] = -1;
+      abort_count[k] = 0;
     end
     for (int t = 0; t < tasks; t++) task_entry(t, 4'b1001, 16 + t);
     repeat (3) @(posedge clk);
@@ -859,6 +905,78 @@ module coord_unit_tb #(
           "core 1 not started at ENTRY after its self-test");
   endtask
 
+  // a program load that never ends: the barrier stops its core and aborts the transfer, and the
+  // global phase waits for the abort to complete
+  task automatic scenario_barrier_abort();
+    bit ok;
+    int stopped;
+    int first_global;
+    stopped = NC - 2;
+    $display("scenario: core %0d's program load hangs until the barrier aborts it", stopped);
+    reset_scenario(NC - 1);
+    stall_source = ProgBase + 32'h1_0000 * stopped;
+    stall_armed = 1'b1;
+    abort_drain = 40;
+    barrier_limit = 32'd3000;
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    check(state_of(stopped) == `PG_ST_REPAIR_FAILED, $sformatf(
+          "core %0d state %0d, expected self-repair failed", stopped, state_of(stopped)));
+    check(abort_count[stopped] == 1 && abort_at[stopped] >= 3000, $sformatf(
+          "core %0d: %0d aborts, first at %0d, expected one at the barrier",
+          stopped,
+          abort_count[stopped],
+          abort_at[stopped]
+          ));
+    for (int k = 0; k < NC; k++)
+      if (k != stopped) check(abort_count[k] == 0, $sformatf("core %0d aborted after it reported", k));
+    check(aborted_at[stopped] == abort_at[stopped] + 40, $sformatf(
+          "abort of core %0d answered at %0d, sent at %0d", stopped, aborted_at[stopped], abort_at[stopped]));
+    first_global = -1;
+    for (int i = 0; i < transfers.size() && first_global < 0; i++)
+      if (transfers[i].start > abort_at[stopped]) first_global = i;
+    check(first_global >= 0, "no transfer of the global phase");
+    check(election_at.size() == 1 && election_at[0] > aborted_at[stopped],
+          "master elected before the aborted transfer controller answered");
+    if (first_global >= 0)
+      check(transfers[first_global].start > aborted_at[stopped],
+            "the global phase loaded a core before the abort completed");
+    check(start_seen[stopped] < 0, "the stopped core was started");
+    for (int k = 0; k < NC - 1; k++) if (k != stopped) expect_running(k, k);
+    expect_running(NC - 1, stopped);
+    expect_coord(1, 0, 1, 1);
+  endtask
+
+  // the master's transfer stalls in the global phase: the watchdog revokes it, its transfer is
+  // aborted and the next election waits for the abort
+  task automatic scenario_revoke_abort();
+    bit ok;
+    $display("scenario: master's program load stalls, watchdog, abort and re-election");
+    reset_scenario(NC - 1);
+    task_entry(0, 4'b1101, 20);
+    class_healthy[3:0] = 4'b1011;
+    stall_source = ProgBase;
+    stall_armed = 1'b1;
+    abort_drain = 25;
+    watchdog_limit = 32'd300;
+    boot(ok);
+    if (!ok) return;
+    check(!boot_error, "STATUS.ERROR set");
+    check(abort_count[1] == 1, $sformatf("master 1 aborted %0d times, expected once", abort_count[1]));
+    for (int k = 0; k < NC; k++)
+      if (k != 1) check(abort_count[k] == 0, $sformatf("core %0d aborted but never lost a role", k));
+    check(aborted_at[1] == abort_at[1] + 25, "abort of master 1 not answered after its drain");
+    check(election_at.size() == 2 && election_at[1] > aborted_at[1],
+          "second master elected before the revoked master's abort completed");
+    check(find_move(2, 0, NC - 1, 1) >= 0, "the second master did not reload task 0 into the spare");
+    if (find_move(2, 0, NC - 1, 1) >= 0)
+      check(transfers[find_move(2, 0, NC - 1, 1)].start > aborted_at[1],
+            "the second master loaded before the abort completed");
+    expect_running(NC - 1, 0);
+    expect_coord(1, 2, 2, 1);
+  endtask
+
   // every guard declines: no candidate, tasks unassigned, boot ends (R2-6)
   task automatic scenario_no_candidate();
     bit ok;
@@ -971,6 +1089,8 @@ module coord_unit_tb #(
       scenario_watchdog();
       scenario_load_error();
       scenario_barrier();
+      scenario_barrier_abort();
+      scenario_revoke_abort();
       scenario_no_candidate();
       scenario_host();
       scenario_limits();

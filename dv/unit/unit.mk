@@ -3,7 +3,7 @@
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
 UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
-  xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1
+  xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xfer-1 xfer-2
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
@@ -37,6 +37,8 @@ UNIT_ARGS_coord1 := -G NC=1
 UNIT_LIST_coord8 := $(UNIT_LIST_coord)
 UNIT_TOP_coord8 := coord_unit_tb
 UNIT_ARGS_coord8 := -G NC=8
+UNIT_LIST_xfer := dv/unit/xfer/xfer_unit.f
+UNIT_TOP_xfer := xfer_unit_tb
 UNIT_LIST_irq := dv/unit/irq/irq_unit.f
 UNIT_TOP_irq := irq_unit_tb
 UNIT_LIST_irq1 := $(UNIT_LIST_irq)

@@ -39,46 +39,82 @@ module pg_firewall #(
   localparam [15:0] DEFECT_BASE = `PG_DEFECT_BASE;
   localparam [12:0] RECORD_BEAT = {1'b0, DEFECT_BASE[15:4]};
 
+  // register block layout, eight blocks of each kind whatever NUM_CORES
+  localparam BLOCKS = 8;
+  localparam [15:0] TASK_END = `PG_REG_TASK_BASE + BLOCKS * `PG_REG_TASK_STRIDE;
+  localparam [15:0] REMAP_END = `PG_REG_REMAP_BASE + BLOCKS * 4;
+  localparam [15:0] ROUTE_END = `PG_REG_IRQ_ROUTE + `PG_IRQ_SOURCES * 4;
+  localparam [15:0] CORE_END = `PG_REG_CORE_BASE + BLOCKS * `PG_REG_CORE_STRIDE;
+  localparam [15:0] XFER_END = `PG_REG_XFER_BASE + BLOCKS * `PG_REG_XFER_STRIDE;
+  localparam [15:0] REPAIR_END = `PG_REG_REPAIR_BASE + BLOCKS * `PG_REG_REPAIR_STRIDE;
+  localparam CORE_SHIFT = $clog2(`PG_REG_CORE_STRIDE);
+  localparam XFER_SHIFT = $clog2(`PG_REG_XFER_STRIDE);
+  localparam REPAIR_SHIFT = $clog2(`PG_REG_REPAIR_STRIDE);
+  localparam [15:0] CORE_BASE = `PG_REG_CORE_BASE;
+  localparam [15:0] XFER_BASE = `PG_REG_XFER_BASE;
+  localparam [15:0] REPAIR_BASE = `PG_REG_REPAIR_BASE;
+  localparam [7:0] FMAP_END = `PG_REP_FMAP_PATH + BLOCKS * 4;
+  localparam [7:0] FMAP_LAST_BEAT = (FMAP_END - 8'd1) >> 4;
+
   // register of a word offset, its class and the core it belongs to
   function [CLASS_W+2:0] word_class;
     input [13:0] word;
     reg [15:0] offset;
+    reg [CORE_SHIFT+2:0] core_relative;
+    reg [XFER_SHIFT+2:0] xfer_relative;
+    reg [REPAIR_SHIFT+2:0] repair_relative;
     reg [CLASS_W-1:0] kind;
     reg [2:0] owner;
     begin
       offset = {word, 2'b00};
       kind   = CLASS_FREE;
       owner  = 3'd0;
-      if (offset[15:6] == 10'd0) begin
-        case (offset[5:0])
-          6'h08, 6'h10, 6'h14, 6'h20, 6'h3C: kind = CLASS_HOST;
-          6'h18, 6'h1C, 6'h28, 6'h30, 6'h34: kind = CLASS_BOOT;
-          default: kind = CLASS_FREE;
-        endcase
-      end else if (offset[15:8] == 8'h01) begin
+      case (offset)
+        `PG_REG_CTRL, `PG_REG_IRQ_STATUS, `PG_REG_IRQ_ENABLE: kind = CLASS_HOST;
+        `PG_REG_WIN_BASE, `PG_REG_FW_INFO, `PG_REG_IRQ_PENDING: kind = CLASS_HOST;
+        `PG_REG_BOOT_TABLE, `PG_REG_NUM_TASKS, `PG_REG_REPAIR_CFG: kind = CLASS_BOOT;
+        `PG_REG_BARRIER_LIMIT, `PG_REG_WATCHDOG_LIMIT: kind = CLASS_BOOT;
+        default: kind = CLASS_FREE;
+      endcase
+
+      if ((offset >= `PG_REG_TASK_BASE) && (offset < TASK_END)) begin
         kind = CLASS_BOOT;
-      end else if (offset[15:5] == 11'h010) begin
+      end
+      if ((offset >= `PG_REG_REMAP_BASE) && (offset < REMAP_END)) begin
         kind = CLASS_BOOT;
-      end else if (offset[15:9] == 7'h02) begin
-        owner = offset[8:6];
-        case (offset[5:0])
-          6'h00, 6'h08: kind = CLASS_BOOT;
-          6'h0C, 6'h3C: kind = CLASS_HOST;
-          default: kind = CLASS_FREE;
-        endcase
-      end else if ((offset[15:7] == 9'h00C) || (offset[15:2] == 14'h01A0)) begin
+      end
+      if ((offset >= `PG_REG_IRQ_ROUTE) && (offset < ROUTE_END)) begin
         kind = CLASS_HOST;
-      end else if (offset[15:8] == 8'h08) begin
-        owner = offset[7:5];
-        kind  = (offset[4:3] == 2'd0) ? CLASS_BOOT : CLASS_FREE;
-      end else if (offset[15:11] == 5'b00010) begin
-        owner = offset[10:8];
-        if (offset[7:0] < 8'h28) begin
+      end
+
+      if ((offset >= `PG_REG_CORE_BASE) && (offset < CORE_END)) begin
+        core_relative = offset[CORE_SHIFT+2:0] - CORE_BASE[CORE_SHIFT+2:0];
+        owner = core_relative[CORE_SHIFT+:3];
+        case (core_relative[CORE_SHIFT-1:0])
+          `PG_CORE_CTRL, `PG_CORE_ENTRY: kind = CLASS_BOOT;
+          `PG_CORE_VBASE, `PG_CORE_ECC_STATUS: kind = CLASS_HOST;
+          default: kind = CLASS_FREE;
+        endcase
+      end
+
+      if ((offset >= `PG_REG_XFER_BASE) && (offset < XFER_END)) begin
+        xfer_relative = offset[XFER_SHIFT+2:0] - XFER_BASE[XFER_SHIFT+2:0];
+        owner = xfer_relative[XFER_SHIFT+:3];
+        case (xfer_relative[XFER_SHIFT-1:0])
+          `PG_XFER_DESC, `PG_XFER_CTRL: kind = CLASS_BOOT;
+          default: kind = CLASS_FREE;
+        endcase
+      end
+
+      if ((offset >= `PG_REG_REPAIR_BASE) && (offset < REPAIR_END)) begin
+        repair_relative = offset[REPAIR_SHIFT+2:0] - REPAIR_BASE[REPAIR_SHIFT+2:0];
+        owner = repair_relative[REPAIR_SHIFT+:3];
+        if (repair_relative[REPAIR_SHIFT-1:0] < FMAP_END) begin
           kind = CLASS_FMAP;
         end else begin
-          case (offset[7:0])
-            8'h44, 8'h64, 8'h6C: kind = CLASS_HALTED;
-            8'h60: kind = CLASS_KEY;
+          case (repair_relative[REPAIR_SHIFT-1:0])
+            `PG_REP_ROUTER, `PG_REP_REPAIR_CTRL, `PG_REP_REBIND_LEN: kind = CLASS_HALTED;
+            `PG_REP_KEY: kind = CLASS_KEY;
             default: kind = CLASS_FREE;
           endcase
         end
@@ -167,19 +203,22 @@ module pg_firewall #(
   end
 
   // a burst of more than one beat is taken only inside the fault-map words of one core
+  wire [REPAIR_SHIFT-2:0] burst_relative = addr[REPAIR_SHIFT+2:4] - REPAIR_BASE[REPAIR_SHIFT+2:4];
+  wire burst_in_repair = (addr[15:0] >= REPAIR_BASE) && (addr[15:0] < REPAIR_END);
+  wire [REPAIR_SHIFT-4:0] burst_last_beat = {1'b0, burst_relative[REPAIR_SHIFT-5:0]} +
+      {{(REPAIR_SHIFT - 3 - `PG_BUS_LEN_W) {1'b0}}, len};
   reg burst_fmap_ok;
 
   always @(*) begin
     burst_fmap_ok = 1'b0;
     for (core = 0; core < NC; core = core + 1) begin
-      if (addr[10:8] == core[2:0]) begin
+      if (burst_relative[REPAIR_SHIFT-4+:3] == core[2:0]) begin
         burst_fmap_ok = fmap_ok[core];
       end
     end
   end
 
-  wire fmap_burst = (addr[15:11] == 5'b00010) && ({1'b0, addr[7:4]} + {1'b0, len} <= 5'd2) &&
-      burst_fmap_ok;
+  wire fmap_burst = burst_in_repair && (burst_last_beat <= FMAP_LAST_BEAT[REPAIR_SHIFT-4:0]) && burst_fmap_ok;
   wire regs_refused = IS_LSU || ((len == {`PG_BUS_LEN_W{1'b0}}) ? (|word_refused) : !fmap_burst);
 
   assign refused = write && (dtcm_refused || ptcm_refused || (target[REG_TARGET] && regs_refused));

@@ -363,7 +363,7 @@ Transfer controller registers, at ``0x800 + 32*k``:
      - STATUS
      - RO
      - 0
-     - [0] BUSY, [1] DONE, [2] ERROR, [3] ABORTED (the coordinator aborted the chain, :doc:`repair`), [5:4] response code of the error. START clears DONE, ERROR and ABORTED
+     - [0] BUSY, [1] DONE, [2] ERROR, [3] ABORTED (the coordinator aborted the run, :doc:`repair`), [5:4] response code of the error. START clears DONE, ERROR and ABORTED
    * - 0x0C
      - ERR_ADDR
      - RO

@@ -434,11 +434,11 @@ Coordinator, register block and firewall
    * - ``xfer_abort``
      - coordinator, transfer controllers (``abort``)
      - NC
-     - one-cycle request, ignored by an idle controller
+     - one-cycle request from a register. The controller stops issuing in the cycle it arrives
    * - ``xfer_aborted``
      - transfer controllers (``event_aborted``), coordinator
      - NC
-     - one-cycle pulse when an abort is complete: nothing issued, no response owed
+     - one-cycle pulse that answers every abort request once it is complete: nothing issued, no response owed. An idle controller answers in the cycle after the request
    * - ``xfer_status_aborted``
      - transfer controllers (``status_aborted``), register block
      - NC
@@ -508,7 +508,7 @@ Coordinator, register block and firewall
      - 2*NC+2, 32, 5
      - bit *i*: initiator port *i* had a write refused in this cycle. Address and AXI-numbered initiator of the lowest such port, for FW_ADDR and FW_INFO
 
-The coordinator samples ``diag_done`` in the cycle after the ``selftest_done`` pulse, and ``engine_kat_pass`` and ``guard_port_pass`` two cycles after the later of ``engine_kat_done`` and ``guard_done``, so each level must be valid by then. The ``key_done`` pulse must come no later than that cycle. An engine must drop ``engine_error`` in the cycle after it takes ``engine_start``, because the coordinator ignores the error level only in the cycle of the start. The coordinator holds ``engine_target`` and ``engine_length`` after a start, and keeps a direct transfer request unchanged until ``xfer_direct_ready`` takes it. A request is withdrawn untaken only when its core is stopped at the barrier or its master loses the role.
+The coordinator samples ``diag_done`` in the cycle after the ``selftest_done`` pulse, and ``engine_kat_pass`` and ``guard_port_pass`` two cycles after the later of ``engine_kat_done`` and ``guard_done``, so each level must be valid by then. The ``key_done`` pulse must come no later than that cycle. An engine must drop ``engine_error`` in the cycle after it takes ``engine_start``, because the coordinator ignores the error level only in the cycle of the start. The coordinator holds ``engine_target`` and ``engine_length`` after a start, and keeps a direct transfer request unchanged until ``xfer_direct_ready`` takes it. A request is withdrawn untaken only when its core is stopped at the barrier or its master loses the role. The coordinator then sends ``xfer_abort`` to that controller one cycle later, so a request taken in the last cycle it was offered is aborted too. It sends no abort to a controller whose previous abort is still unanswered.
 
 Interrupts and debug
 --------------------

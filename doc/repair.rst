@@ -277,14 +277,18 @@ The barrier ends when every core has reported, or BARRIER_LIMIT cycles after boo
 
 A task needs global work when its core is guard declined (foreign repair) or self-repair failed (task rebinding). When no task needs global work, boot goes straight to release.
 
-BARRIER_LIMIT is compared with the cycle count that BOOT_CYCLES shows, so the table fetch counts towards it. When a core is stopped at the barrier, the coordinator aborts its transfer controller (Transfer abort below). Its core no longer counts as reporting, and the firewall refuses the later privileged writes of its self-test and engine. The global phase starts only after every aborted transfer controller has reported the abort complete.
+BARRIER_LIMIT is compared with the cycle count that BOOT_CYCLES shows, so the table fetch counts towards it. When a core is stopped at the barrier, the coordinator aborts its transfer controller (Transfer abort below). Its core no longer counts as reporting, and the firewall refuses the later privileged writes of its self-test and engine. The global phase, or the release when no task needs global work, starts only after every aborted transfer controller has reported the abort complete. COORD.PHASE shows 2 while the coordinator waits.
 
 Transfer abort
 ~~~~~~~~~~~~~~
 
-The coordinator aborts the transfer controller of a core stopped at the barrier, and that of a master that loses the role. An aborted controller issues no new request on its repair port. A write burst whose first beat has been sent is finished with every remaining beat's byte strobes clear, so it writes nothing more. The controller then takes the responses of every request already issued, drops their read data and writes nothing with it, and reports the abort complete. STATUS then shows ABORTED with BUSY, DONE and ERROR clear, and ERR_ADDR keeps its last value. An abort of an idle controller does nothing, and an abort ends no chain that software started through XFER_k CTRL outside boot, because the coordinator never aborts outside boot.
+The coordinator aborts the transfer controller of a core stopped at the barrier, and that of a master that loses the role. An aborted controller issues no new request on its repair port from the cycle in which the abort arrives. A request beat that is already offered and waiting for ready is sent unchanged, because the cluster bus does not let a beat be withdrawn. A write burst whose first beat has been offered is finished, and every beat offered after the abort has its byte strobes clear, so it writes nothing. The controller then takes the responses of every request already issued, drops their read data and writes nothing with it, discards the data it had buffered, and reports the abort complete. The report comes at most 34 cycles after the last owed response has arrived and the last beat of the open burst has been accepted. The controller waits for every response, so a write that was accepted before the abort has been answered by its target when the abort is complete.
 
-A master that loses the role has its privileges withdrawn at once, so its engine's later writes to program TCMs and fallback marks are refused. The coordinator holds the next election until the revoked master's transfer controller has reported the abort complete, so no write of the old chain can land after the new master starts loading a core. A write already accepted by a data TCM or by the AXI4 manager before the abort still completes.
+STATUS keeps BUSY while the controller drains. When the abort is complete, STATUS shows ABORTED with BUSY, DONE and ERROR clear and a zero response code, and ERR_ADDR keeps its last value, also when a response owed to the aborted run carries an error. An aborted run raises neither the done nor the error event of the controller. An abort of an idle controller changes nothing in STATUS, and the controller reports it complete in the next cycle. The coordinator aborts only during boot. Software cannot start a chain through XFER_k CTRL while a boot runs, but a chain started before the boot can still be running, and an abort ends it like any other run.
+
+A master that loses the role has its privileges withdrawn at once, so its engine's later writes to program TCMs and fallback marks are refused. Its engine is not stopped. The coordinator holds the next election until the revoked master's transfer controller has reported the abort complete, so no write of the old chain can land after the new master starts loading a core. COORD.PHASE shows 2 from the loss of the role until the next master is elected.
+
+The abort waits for the targets, so a target that never answers an owed request holds the coordinator before the global phase or before the next election. The cluster bus and AXI4 require every request to be answered, so this happens only with a target that breaks its protocol.
 
 Election
 ~~~~~~~~
@@ -293,7 +297,7 @@ The candidates are the cores with DEFECT.GUARD_PASS set that reported before the
 
 If there is no candidate, every task that needs global work is marked unassigned and boot ends with an error. A one-core cluster whose guard declined ends this way, with a report rather than a hang.
 
-A master that lost the role is never elected again during the same boot. The election takes one cycle, and COORD.PHASE shows 2 during it.
+A master that lost the role is never elected again during the same boot. The election itself takes one cycle, and COORD.PHASE shows 2 during it.
 
 Global phase
 ~~~~~~~~~~~~

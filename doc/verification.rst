@@ -1,7 +1,7 @@
 Verification
 ============
 
-The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The rebinding engine has its own testbench as well, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
+The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit, the crossbar with the AXI4 manager, the transfer controller and the coordinator have unit testbenches of their own. The rebinding engine has its own testbench as well, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
 
 Reference model
 ---------------
@@ -130,6 +130,15 @@ The forwarding check models a fault-free core that runs the rewritten bundles in
 The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, two shifts after a bundle with two loads with the shifter of unit 0 faulty (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
 
 With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,671 cycles at 6 units (``make unit-engine6-1``) and 6,604 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
+
+Transfer controller and coordinator testbenches
+-----------------------------------------------
+
+``dv/unit/xfer`` runs ``pg_xfer`` alone against a bus model that holds ready low on a random share of the cycles and answers in order after 0 to 12 cycles (up to 40 or 60 in the slow cases). The expected memory is the model's own copy of the source beats, and a destination beat that is neither its old value nor the right copy fails the run. Besides a whole move, the runs abort a move as soon as a write burst has sent its first beat and not its last, with ready on 60% and on 15% of the cycles, abort with reads owed to slow answers, abort 0 to 11 cycles after the start with the target always ready, abort a chain whose descriptor read is owed, and abort an idle controller. The model counts new requests and beats with set strobes that leave after the abort, apart from a beat that was already waiting for ready, and checks the bound of 34 cycles from the last response, STATUS, ERR_ADDR after an earlier error, and a correct move after each abort. Runs ``xfer-1`` and ``xfer-2`` differ in their seed.
+
+``dv/unit/coord`` runs ``pg_coord`` with behavioural cores, self-test units, engines and transfer controllers. Its abort cases are a program load that never ends until the barrier stops its core, and a master whose program load stalls in the global phase until the watchdog revokes it. The stand-in controller takes 40 and 25 cycles to drain an abort. Each case checks that only that controller is aborted, that the election and the first load of the global phase come after the abort is complete, and the final placement.
+
+The bound checker ``pg_xfer_checker`` asserts that after an abort no new request leaves, that every write beat after it has clear strobes, apart from a beat already waiting for ready, that the abort is answered within 34 cycles once nothing is owed, that an aborted run raises no done or error event, and that STATUS.ABORTED is set only by an abort and never with BUSY, DONE or ERROR. ``pg_coord_checker`` asserts that aborts come only during boot, that the global phase and every election start with no abort unanswered, and that no transfer is requested from a controller whose abort is owed.
 
 Configurations
 --------------

@@ -905,6 +905,17 @@ module coord_unit_tb #(
           "core 1 not started at ENTRY after its self-test");
   endtask
 
+  // one abort, of controller k alone, answered after the stand-in's drain
+  task automatic expect_one_abort(int k);
+    check(abort_count[k] == 1, $sformatf(
+          "controller %0d aborted %0d times, expected once", k, abort_count[k]));
+    for (int other = 0; other < NC; other++)
+      if (other != k)
+        check(abort_count[other] == 0, $sformatf("controller %0d aborted as well", other));
+    check(aborted_at[k] == abort_at[k] + abort_drain, $sformatf(
+          "abort of controller %0d sent at %0d, answered at %0d", k, abort_at[k], aborted_at[k]));
+  endtask
+
   // a program load that never ends: the barrier stops its core and aborts the transfer, and the
   // global phase waits for the abort to complete
   task automatic scenario_barrier_abort();
@@ -914,25 +925,18 @@ module coord_unit_tb #(
     stopped = NC - 2;
     $display("scenario: core %0d's program load hangs until the barrier aborts it", stopped);
     reset_scenario(NC - 1);
-    stall_source = ProgBase + 32'h1_0000 * stopped;
-    stall_armed = 1'b1;
-    abort_drain = 40;
+    stall_source  = ProgBase + 32'h1_0000 * stopped;
+    stall_armed   = 1'b1;
+    abort_drain   = 40;
     barrier_limit = 32'd3000;
     boot(ok);
     if (!ok) return;
     check(!boot_error, "STATUS.ERROR set");
     check(state_of(stopped) == `PG_ST_REPAIR_FAILED, $sformatf(
           "core %0d state %0d, expected self-repair failed", stopped, state_of(stopped)));
-    check(abort_count[stopped] == 1 && abort_at[stopped] >= 3000, $sformatf(
-          "core %0d: %0d aborts, first at %0d, expected one at the barrier",
-          stopped,
-          abort_count[stopped],
-          abort_at[stopped]
-          ));
-    for (int k = 0; k < NC; k++)
-      if (k != stopped) check(abort_count[k] == 0, $sformatf("core %0d aborted after it reported", k));
-    check(aborted_at[stopped] == abort_at[stopped] + 40, $sformatf(
-          "abort of core %0d answered at %0d, sent at %0d", stopped, aborted_at[stopped], abort_at[stopped]));
+    expect_one_abort(stopped);
+    check(abort_at[stopped] >= 3000, $sformatf(
+          "core %0d aborted at %0d, before the barrier", stopped, abort_at[stopped]));
     first_global = -1;
     for (int i = 0; i < transfers.size() && first_global < 0; i++)
       if (transfers[i].start > abort_at[stopped]) first_global = i;
@@ -963,15 +967,13 @@ module coord_unit_tb #(
     boot(ok);
     if (!ok) return;
     check(!boot_error, "STATUS.ERROR set");
-    check(abort_count[1] == 1, $sformatf("master 1 aborted %0d times, expected once", abort_count[1]));
-    for (int k = 0; k < NC; k++)
-      if (k != 1) check(abort_count[k] == 0, $sformatf("core %0d aborted but never lost a role", k));
-    check(aborted_at[1] == abort_at[1] + 25, "abort of master 1 not answered after its drain");
+    expect_one_abort(1);
     check(election_at.size() == 2 && election_at[1] > aborted_at[1],
           "second master elected before the revoked master's abort completed");
-    check(find_move(2, 0, NC - 1, 1) >= 0, "the second master did not reload task 0 into the spare");
+    check(find_move(2, 0, NC - 1, 1) >= 0,
+          "the second master did not reload task 0 into the spare");
     if (find_move(2, 0, NC - 1, 1) >= 0)
-      check(transfers[find_move(2, 0, NC - 1, 1)].start > aborted_at[1],
+      check(transfers[find_move(2, 0, NC-1, 1)].start > aborted_at[1],
             "the second master loaded before the abort completed");
     expect_running(NC - 1, 0);
     expect_coord(1, 2, 2, 1);

@@ -139,6 +139,9 @@ module pg_coord_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) xfer_aborted[k] |-> abort_owed[k])
     else $error("coordinator: abort answer from controller %0d without an abort", k);
 
+    assert property (@(posedge clk) disable iff (!rst_n) xfer_abort[k] |-> !abort_owed[k])
+    else $error("coordinator: controller %0d aborted again before it answered", k);
+
     assert property (@(posedge clk) disable iff (!rst_n) !(local_xfer_valid[k] && use_global[k]))
     else $error("coordinator: local and global phase both request transfer controller %0d", k);
 

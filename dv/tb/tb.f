@@ -23,3 +23,5 @@ dv/checkers/pg_irq_checker.sv
 dv/checkers/pg_selftest_start_checker.sv
 dv/checkers/pg_debug_checker.sv
 dv/checkers/pg_debug_tck_checker.sv
+dv/checkers/pg_xfer_checker.sv
+dv/checkers/pg_coord_checker.sv

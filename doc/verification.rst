@@ -177,7 +177,7 @@ CI runs the top-level suite at four builds across the tested range.
 Tests
 -----
 
-A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
+A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
 
 The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 

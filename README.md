@@ -39,7 +39,7 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - 64 KB data TCM per core in four word-interleaved banks with Hsiao SECDED, merge buffers for sub-word stores, hardware initialisation after reset, and an external port with a guaranteed slot (`doc/memory.rst`).
 - Program TCM of 1024 bundles per core with an external port.
 - Crossbar over all TCM windows, the register block and external memory, with task windows through the remap table; AXI4 manager with bursts and several IDs; AXI4-Lite host port with a window into the cluster map (`doc/interface.rst`).
-- Descriptor-driven transfer controller per core and a boot coordinator that fetches the task table and loads every core.
+- Descriptor-driven transfer controller per core and a boot coordinator that fetches the task table and loads every core. The coordinator aborts the transfer of a core stopped at the barrier and of a master that loses its role, and waits until the aborted controller has drained before the global phase or the next election.
 - Fault map per core with a bit per operator, read-port mux and forwarding path (`doc/fault_model.rst`), written by diagnosis or by the host.
 - Fault-aware router in decode: static capability in IF2, same-cycle reroute of one operation to an idle unit, split bundles over as many issue cycles as needed with operands captured at the original read, memory and accumulator order kept, waits for faulty forwarding paths, delay-only mode, and a precise exception for an operation that no unit can run (`doc/repair.rst`).
 - Self-test and diagnosis: 37 sessions of corner and pseudo-random patterns through the pipeline, a 40-bit MISR per unit, expected signatures from a table generated from the reference model, and a defect record in the top 256 bytes of each data TCM.
@@ -91,7 +91,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | measure | result | target | make target |
 |---|---|---|---|
 | top-level runs passing (directed, review, router, kernel, repair, interrupt, debug and OpenOCD tests, three random and four random-fault seeds, at up to four builds) | 224 of 224 | all | `make test` |
-| unit testbench runs passing | 27 of 27 | all | `make unit` |
+| unit testbench runs passing | 29 of 29 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI), fresh clone | 34 minutes | ten minutes | `.ci/run` |
 | mutants (56 one-line faults, 50 of them in units in CI) | in CI: 43 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M62 proved, M20 proved on the fetch stage before its interrupt changes, M25 and M61 without a verdict (proof time-out) | every row killed or proved, at most two waived | `make mutants` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
@@ -128,7 +128,7 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
 | mutants of the front end and the self-test | out of CI in this state. M62 is proved equivalent on the core, but the proof of M61 (forward selects of test-mode packets that no observation depends on) on the core did not finish within 1,800 s, because its differences stay hidden only while no load is in flight, so the load-store unit must stay in the proof. The proof of M25 on the front end with the program TCM's memory cut out did not finish within 1,800 s either. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts |
-| transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
+| transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a target that never answers holds boot before the global phase or the next election. The cluster bus and AXI4 require an answer to every request, and no time limit covers this wait |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
 | testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` and `smoke` pass, but its full set of coverage runs has not been made. `make test-verilator` still builds at Verilator's -Os |

@@ -1102,9 +1102,12 @@ module pg_cluster #(
   );
 
   // halt requests of the register block and the debug module
-  assign core_halt_req  = coord_halt_req | dbg_halt_req;
+  assign core_halt_req = coord_halt_req | dbg_halt_req;
 
   // signals with no consumer in this build
-  assign unused_signals = ^{tgt_req_id[0+:PORT_AXI*IW], selftest_busy};
+  assign unused_signals = ^{
+    tgt_req_id[0+:PORT_AXI*IW],
+    selftest_busy
+  };
 
 endmodule

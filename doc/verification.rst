@@ -1,7 +1,7 @@
 Verification
 ============
 
-The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit and the crossbar with the AXI4 manager have unit testbenches of their own. The rebinding engine has its own testbench as well, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
+The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit, the crossbar with the AXI4 manager, the transfer controller and the coordinator have unit testbenches of their own. The rebinding engine has its own testbench as well, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
 
 Reference model
 ---------------
@@ -103,7 +103,7 @@ Testbench
 * A host on AXI4-Lite.
 * A JTAG probe (``dv/tb/pg_jtag_probe.sv``). In the ``jtag_openocd`` run the probe's pins follow OpenOCD instead, through a remote_bitbang server written in C and called over DPI-C (``dv/tb/pg_remote_bitbang.c``). The server listens on 127.0.0.1 at the port of ``+JTAG_PORT`` (0, the default, takes any free port) and never waits for OpenOCD. Each write or reset command is held for half a TCK period of 10 ns, and while no command waits the simulation advances in steps of the same length, so the ``clk`` domain keeps running between commands. A read command answers ``jtag_tdo`` as it stands before the rising edge. The system reset of the protocol has no pin in the testbench and is only reported.
 * A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
-* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run, and so are ``pg_debug_checker``, ``pg_debug_tck_checker`` and ``pg_boundary_checker``. The last holds the boundary rules of every core: no interrupt between the issue cycles of a split bundle, in a delay slot, with the mask set or while the core is not running, the mask set from a take until a RETI takes effect and clear after reset, one outcome per boundary, and exactly one bundle per step. These check the debug handshake on both clocks, the debug initiator's one-beat requests, the count of owed responses, that a response or register answer completes only the command that asked for it, and that register accesses, RESUME and STEP reach only a halted core.
+* Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run, and so are ``pg_debug_checker``, ``pg_debug_tck_checker``, ``pg_boundary_checker``, ``pg_xfer_checker`` and ``pg_coord_checker``. The last holds the boundary rules of every core: no interrupt between the issue cycles of a split bundle, in a delay slot, with the mask set or while the core is not running, the mask set from a take until a RETI takes effect and clear after reset, one outcome per boundary, and exactly one bundle per step. These check the debug handshake on both clocks, the debug initiator's one-beat requests, the count of owed responses, that a response or register answer completes only the command that asked for it, and that register accesses, RESUME and STEP reach only a halted core.
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
 
 ``make test-jtag_openocd-CONFIG`` starts the simulation and then OpenOCD with ``dv/tests/cases/jtag_openocd.cfg``, once the testbench has opened its socket and written a settings file with the port, the core, the register, the BYPASS pattern and the memory address and word. OpenOCD prints every result as a line that starts with ``pg``. After OpenOCD's quit command the testbench checks the memory model and the core states through the host and writes the lines it expects, with IDCODE from :doc:`interface`, the register value from the model and the memory word as the memory model holds it. The run passes only when the simulation and OpenOCD both exit 0 and the two sets of lines are equal, and a run where OpenOCD is not installed fails. How many cycles pass between OpenOCD's commands depends on the host's timing, so the bundle at which core 0 halts varies from run to run, and the run checks only values that do not depend on it. ``.ci/run`` installs OpenOCD when it is missing.
@@ -130,6 +130,15 @@ The forwarding check models a fault-free core that runs the rewritten bundles in
 The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, two shifts after a bundle with two loads with the shifter of unit 0 faulty (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
 
 With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,671 cycles at 6 units (``make unit-engine6-1``) and 6,604 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
+
+Transfer controller and coordinator testbenches
+-----------------------------------------------
+
+``dv/unit/xfer`` runs ``pg_xfer`` alone against a bus model that holds ready low on a random share of the cycles and answers in order after 0 to 12 cycles (up to 40 or 60 in the slow cases). The expected memory is the model's own copy of the source beats, and a destination beat that is neither its old value nor the right copy fails the run. Besides a whole move, the runs abort a move as soon as a write burst has sent its first beat and not its last, with ready on 60% and on 15% of the cycles, abort with reads owed to slow answers, abort 0 to 11 cycles after the start with the target always ready, abort a chain whose descriptor read is owed, and abort an idle controller. The model counts new requests and beats with set strobes that leave after the abort, apart from a beat that was already waiting for ready, and checks the bound of 34 cycles from the last response, STATUS, ERR_ADDR after an earlier error, and a correct move after each abort. Runs ``xfer-1`` and ``xfer-2`` differ in their seed.
+
+``dv/unit/coord`` runs ``pg_coord`` with behavioural cores, self-test units, engines and transfer controllers. Its abort cases are a program load that never ends until the barrier stops its core, and a master whose program load stalls in the global phase until the watchdog revokes it. The stand-in controller takes 40 and 25 cycles to drain an abort. Each case checks that only that controller is aborted, that the election and the first load of the global phase come after the abort is complete, and the final placement.
+
+The bound checker ``pg_xfer_checker`` asserts that after an abort no new request leaves, that every write beat after it has clear strobes, apart from a beat already waiting for ready, that the abort is answered within 34 cycles once nothing is owed, that an aborted run raises no done or error event, and that STATUS.ABORTED is set only by an abort and never with BUSY, DONE or ERROR. ``pg_coord_checker`` asserts that aborts come only during boot, that the global phase and every election start with no abort unanswered, and that no transfer is requested from a controller whose abort is owed.
 
 Configurations
 --------------
@@ -168,7 +177,7 @@ CI runs the top-level suite at four builds across the tested range.
 Tests
 -----
 
-A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
+A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
 
 The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 

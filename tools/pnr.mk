@@ -1,0 +1,96 @@
+# place and route under the stock OpenROAD flow scripts, run by laypnr
+
+PNR_EXE := $(shell command -v laypnr)
+PNR_JOBS ?= 4
+PNR_STAGE ?= finish
+PNR_BLOCKS ?= pg_core pg_cluster
+
+pnr_work = $(BUILD)/pnr/$(1)
+pnr_results = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
+
+# A new netlist starts the flow over: every later stage of the old one is
+# removed, because the flow is told that its synthesis results are up to date.
+define pnr_block
+$(call pnr_results,$(1))/1_2_yosys.v: $(BUILD)/syn/$(1).v syn/$(1).sdc
+	rm -rf $(call pnr_work,$(1))
+	mkdir -p $(call pnr_results,$(1))
+	cp syn/$(1).sdc $(call pnr_results,$(1))/1_2_yosys.sdc
+	cp $(BUILD)/syn/$(1).v $$@
+
+.PHONY: pnr-$(1)
+pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
+	cd $(call pnr_work,$(1)) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  WORK_HOME=$(CURDIR)/$(call pnr_work,$(1)) DESIGN_CONFIG=$(CURDIR)/pnr/$(1)/config.mk \
+	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
+	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
+	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc \
+	  $(PNR_STAGE) > $(CURDIR)/$(call pnr_work,$(1))/flow.log 2>&1 \
+	  || { tail -30 $(CURDIR)/$(call pnr_work,$(1))/flow.log; exit 1; }
+endef
+
+$(foreach block,$(PNR_BLOCKS),$(eval $(call pnr_block,$(block))))
+
+# gate-level runs of the synthesized default cluster, with the platform's cell models
+GATE_BUILD := $(BUILD)/gate
+GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM_FLAGS := -nospecify
+
+$(GATE_BUILD)/netlist.f: $(BUILD)/syn/pg_cluster.v
+	@mkdir -p $(@D)
+	printf '%s\n' $(GATE_CELL_MODELS) rtl/ram/fakeram7_2048x39.v rtl/ram/fakeram7_256x256.v $< > $@
+
+# every register starts unknown, as the cell models leave it
+.PHONY: gate-smoke gate-reset
+gate-smoke gate-reset: gate-%: $(GATE_BUILD)/netlist.f
+	@test_name=$(if $(filter smoke,$*),smoke,reset_known); \
+	if $(call sim_run,dv/tb/tb_gate.f $(GATE_BUILD)/netlist.f,$(DV_TOP),1,$(GATE_SIM_FLAGS) +TEST=$$test_name +SEED=1,,) \
+	  > $(GATE_BUILD)/$*.log 2>&1 && grep -Eq '^[0-9]+ passed, 0 failed' $(GATE_BUILD)/$*.log; \
+	then echo "gate $*: pass, $$(grep -E '^[0-9]+ passed' $(GATE_BUILD)/$*.log)"; \
+	else tail -20 $(GATE_BUILD)/$*.log; echo "gate $*: FAIL, log $(GATE_BUILD)/$*.log"; exit 1; fi
+
+# equivalence of each routed netlist with its RTL, the RAM macros compared at their pins
+EQ_JOBS ?= 4
+EQ_WALL ?= 3600
+EQ_FILES_pg_core := rtl/core/pg_core.f
+EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
+EQ_FILES_pg_cluster := $(RTL_F)
+EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_default),-G $(p))
+
+define eq_block
+.PHONY: pnr-equiv-$(1)
+pnr-equiv-$(1):
+	rm -rf $(BUILD)/eq/$(1) && mkdir -p $(BUILD)/eq/$(1)/in
+	gatesyn ref --top $(1) $(foreach l,$(filter %fakeram7_2048x39.lib %fakeram7_256x256.lib,$(ASAP7_SLOW_LIBS)),--lib $(l)) \
+	  $(EQ_PARAMS_$(1)) -D PG_ASAP7_MACROS --findings $(BUILD)/eq/$(1)/ref.findings \
+	  -f $(EQ_FILES_$(1)) -o $(BUILD)/eq/$(1)/in/ref.v > $(BUILD)/eq/$(1)/ref.log 2>&1 \
+	  || { tail -20 $(BUILD)/eq/$(1)/ref.log; exit 1; }
+	cp $(call pnr_results,$(1))/6_final.v $(BUILD)/eq/$(1)/in/net.v
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(1)'" \
+	  "verilog_design2_top: '$(1)'" \
+	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(ASAP7_SLOW_LIBS),'$(l)'))]" \
+	  "mode: replace" \
+	  "golden_x: dont_care" \
+	  "coarse_cells: true" \
+	  "clock: [$(EQ_CLOCKS_$(1))]" \
+	  "$(EQ_EXTRA_$(1))" \
+	  "threads: $(EQ_JOBS)" \
+	  "budget_wall_s: $(EQ_WALL)" \
+	  "report_json: 'report.json'" \
+	  "log_file: 'eqcheck.log'" > $(BUILD)/eq/$(1)/job.yaml
+	cd $(BUILD)/eq/$(1) && /usr/bin/time -f 'elapsed %e s' eqcheck --config job.yaml > result.txt 2>&1; \
+	  status=$$$$?; tail -5 result.txt; echo "equivalence $(1): exit $$$$status"; exit $$$$status
+endef
+
+comma := ,
+EQ_CLOCKS_pg_core := 'clk'
+EQ_CLOCKS_pg_cluster := 'clk', 'jtag_tck'
+# two clocks: the glitch and crossing guards are off, so the TAP crossing is not judged here
+EQ_EXTRA_pg_cluster := control_rule: off
+$(foreach block,$(PNR_BLOCKS),$(eval $(call eq_block,$(block))))

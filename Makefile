@@ -62,3 +62,5 @@ synth-core: $(BUILD)/syn/pg_core_timing.txt
 # the engine alone at the default build; ENGINE_UNITS=8 for the widest one
 .PHONY: synth-engine
 synth-engine: $(BUILD)/syn/pg_engine_timing.txt
+
+include tools/pnr.mk

@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Figures of finished layouts, from the flow's metrics and the corner report.
+
+usage: pnr_report.py WORK_FOLDER...   (one folder per block, as build/pnr/pg_core)
+"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNER_LINE = re.compile(
+    r"corner (\w+) setup worst (-?[\d.]+) tns (-?[\d.]+) hold worst (-?[\d.]+) tns (-?[\d.]+)$")
+COUNT_LINE = re.compile(r"(signal nets|routed nets|wiring faults): (\d+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def metric(metrics, path, key):
+    if key not in metrics:
+        raise ReportError(f"{path}: no {key}")
+    value = metrics[key]
+    if not isinstance(value, (int, float)):
+        raise ReportError(f"{path}: {key} is {value!r}, not a number")
+    return value
+
+
+def read_json(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+
+
+def read_corners(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    counts = {}
+    corners = {}
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        match = COUNT_LINE.match(line)
+        if match:
+            counts[match.group(1)] = int(match.group(2))
+            continue
+        match = CORNER_LINE.match(line)
+        if match:
+            corners[match.group(1)] = [float(value) for value in match.groups()[1:]]
+            continue
+        raise ReportError(f"{path}: cannot read line {line!r}")
+    for name in ("signal nets", "routed nets", "wiring faults"):
+        if name not in counts:
+            raise ReportError(f"{path}: no {name} line")
+    for corner in ("WC", "BC"):
+        if corner not in corners:
+            raise ReportError(f"{path}: no corner {corner}")
+    return counts, corners
+
+
+def block_figures(work):
+    logs = list(work.glob("logs/asap7/*/base"))
+    reports = list(work.glob("reports/asap7/*/base"))
+    if len(logs) != 1 or len(reports) != 1:
+        raise ReportError(f"{work}: no single flow folder of logs and reports")
+    finish_path = logs[0] / "6_report.json"
+    route_path = logs[0] / "5_2_route.json"
+    finish = read_json(finish_path)
+    route = read_json(route_path)
+    counts, corners = read_corners(reports[0] / "6_corners.rpt")
+    return {
+        "block": logs[0].parent.name,
+        "cells": int(metric(finish, finish_path, "finish__design__instance__count__stdcell")),
+        "macros": int(metric(finish, finish_path, "finish__design__instance__count__macros")),
+        "area": metric(finish, finish_path, "finish__design__instance__area"),
+        "utilization": metric(finish, finish_path, "finish__design__instance__utilization"),
+        "drc": int(metric(route, route_path, "detailedroute__route__drc_errors")),
+        "counts": counts,
+        "corners": corners,
+    }
+
+
+def failures(figures):
+    found = []
+    counts = figures["counts"]
+    if counts["routed nets"] != counts["signal nets"]:
+        found.append(f"{counts['signal nets'] - counts['routed nets']} nets unrouted")
+    if counts["wiring faults"]:
+        found.append(f"{counts['wiring faults']} wiring faults")
+    if figures["drc"]:
+        found.append(f"{figures['drc']} DRC violations")
+    for corner, (setup, setup_tns, hold, hold_tns) in figures["corners"].items():
+        if setup < 0:
+            found.append(f"setup {setup:.1f} ps at {corner}")
+        if hold < 0:
+            found.append(f"hold {hold:.1f} ps at {corner}")
+    return found
+
+
+def main(folders):
+    if not folders:
+        print(__doc__.strip().splitlines()[-1])
+        return 2
+    failed = False
+    for folder in folders:
+        try:
+            figures = block_figures(Path(folder))
+        except ReportError as error:
+            print(f"{folder}: {error}")
+            failed = True
+            continue
+        counts = figures["counts"]
+        print(f"{figures['block']}: {figures['cells']} cells and {figures['macros']} macros, "
+              f"area {figures['area']:.0f} um2, utilization {100 * figures['utilization']:.1f}%, "
+              f"{counts['routed nets']} of {counts['signal nets']} nets routed, "
+              f"{counts['wiring faults']} wiring faults, {figures['drc']} DRC violations")
+        for corner, (setup, setup_tns, hold, hold_tns) in figures["corners"].items():
+            print(f"  {corner}: setup worst {setup:.1f} ps, TNS {setup_tns:.1f} ps; "
+                  f"hold worst {hold:.1f} ps, TNS {hold_tns:.1f} ps")
+        found = failures(figures)
+        print(f"  {'FAIL: ' + ', '.join(found) if found else 'pass'}")
+        failed = failed or bool(found)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

@@ -377,20 +377,28 @@
         reg_read(core_reg(core, `PG_CORE_BUNDLES), value);
         check(value == 32'(model.bundles_executed[core]),
               $sformatf("core %0d BUNDLES %0d, model executed %0d", core, value, model.bundles_executed[core]));
+`ifndef PG_GATE_LEVEL
         check(observed_issues[core] == model.bundles_executed[core],
               $sformatf("core %0d: issue_valid seen %0d times, model executed %0d bundles", core,
                         observed_issues[core], model.bundles_executed[core]));
+`endif
       end
     end
   endtask
 
+  // A gate-level run has no retire monitor and no fault plant, so register writes are not
+  // compared one by one and the router counters are not read.
   task automatic compare_all();
+`ifndef PG_GATE_LEVEL
     compare_destinations();
+`endif
     compare_axi_writes();
     compare_ext_memory();
     for (int core = 0; core < NUM_CORES; core++) compare_dtcm(core);
     compare_core_registers();
+`ifndef PG_GATE_LEVEL
     check_router_counters();
+`endif
   endtask
 
   // one task per core, each image built by the test

@@ -104,6 +104,10 @@ module tb_top;
   wire jtag_tdo;
   wire jtag_trst_n;
 
+  // the synthesized netlist has its parameters built in
+`ifdef PG_GATE_LEVEL
+  pg_cluster dut (
+`else
   pg_cluster #(
       .NUM_CORES(NUM_CORES),
       .NUM_UNITS(NUM_UNITS),
@@ -111,6 +115,7 @@ module tb_top;
       .UNIT_OPS(UNIT_OPS),
       .IRQ_LINES(IRQ_LINES)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awvalid(axil_awvalid),
@@ -252,6 +257,11 @@ module tb_top;
       .jtag_tdo(jtag_tdo)
   );
 
+  // The plant, the monitors and the backdoor reach nets of the RTL hierarchy. At gate level
+  // the backdoor goes to the RAM macros, and the rest is left out.
+`ifdef PG_GATE_LEVEL
+  `include "pg_gate_backdoor.svh"
+`else
   pg_fault_plant #(
       .NUM_CORES(NUM_CORES),
       .NUM_UNITS(NUM_UNITS)
@@ -347,6 +357,8 @@ module tb_top;
       default: g_backdoor[7].g_present.put(bank, index, value);
     endcase
   endfunction
+
+`endif
 
   // cycle count and watchdog
   longint unsigned watchdog_limit = 400000;

@@ -1,4 +1,7 @@
   `include "test_smoke.svh"
+  `include "test_reset_known.svh"
+  // the gate-level build runs these two alone, because the others reach RTL nets
+`ifndef PG_GATE_LEVEL
   `include "test_isa_alu.svh"
   `include "test_isa_shift.svh"
   `include "test_isa_mac.svh"
@@ -39,6 +42,7 @@
   `include "test_debug_common.svh"
   `include "test_debug.svh"
   `include "test_host_halt.svh"
+`endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -58,6 +62,8 @@
   end
 
   `PG_TEST(smoke)
+  `PG_TEST(reset_known)
+`ifndef PG_GATE_LEVEL
   `PG_TEST(isa_alu)
   `PG_TEST(isa_shift)
   `PG_TEST(isa_mac)
@@ -125,6 +131,7 @@
   `PG_TEST(jtag_reset_debug_access)
   `PG_TEST(debug_rst_n)
   `PG_TEST(host_halt_start)
+`endif
 
   task automatic run_test(string name);
     #1;

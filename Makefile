@@ -64,3 +64,16 @@ synth-core: $(BUILD)/syn/pg_core_timing.txt
 synth-engine: $(BUILD)/syn/pg_engine_timing.txt
 
 include tools/pnr.mk
+
+# one layout at a time, then the figures of every block, which fail on any miss
+.PHONY: pnr pnr-report pnr-equiv gate
+pnr:
+	$(foreach block,$(PNR_BLOCKS),$(MAKE) pnr-$(block) &&) true
+	$(MAKE) pnr-report
+
+pnr-report:
+	python3 pnr/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block))
+
+pnr-equiv: $(addprefix pnr-equiv-,$(PNR_BLOCKS))
+
+gate: gate-reset gate-smoke

@@ -22,6 +22,19 @@ proc corner_slacks {corner delay} {
 
 set block [ord::get_db_block]
 
+# logic cells and macros, without taps and fillers
+set physical_only [find_physical_only_masters]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[lsearch -exact $physical_only [$master getName]] < 0} {
+    incr cells
+  }
+}
+
 # signal nets with two or more pins, and those of them that hold a wire
 set signal_nets 0
 set routed_nets 0
@@ -39,6 +52,8 @@ foreach net [$block getNets] {
 }
 
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+puts $report "cells: $cells"
+puts $report "macros: $macros"
 puts $report "signal nets: $signal_nets"
 puts $report "routed nets: $routed_nets"
 puts $report "wiring faults: [check_wiring]"

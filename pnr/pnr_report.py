@@ -11,7 +11,7 @@ from pathlib import Path
 
 CORNER_LINE = re.compile(
     r"corner (\w+) setup worst (-?[\d.]+) tns (-?[\d.]+) hold worst (-?[\d.]+) tns (-?[\d.]+)$")
-COUNT_LINE = re.compile(r"(signal nets|routed nets|wiring faults): (\d+)$")
+COUNT_LINE = re.compile(r"(cells|macros|signal nets|routed nets|wiring faults): (\d+)$")
 
 
 class ReportError(Exception):
@@ -53,7 +53,7 @@ def read_corners(path):
             corners[match.group(1)] = [float(value) for value in match.groups()[1:]]
             continue
         raise ReportError(f"{path}: cannot read line {line!r}")
-    for name in ("signal nets", "routed nets", "wiring faults"):
+    for name in ("cells", "macros", "signal nets", "routed nets", "wiring faults"):
         if name not in counts:
             raise ReportError(f"{path}: no {name} line")
     for corner in ("WC", "BC"):
@@ -63,8 +63,8 @@ def read_corners(path):
 
 
 def block_figures(work):
-    logs = list(work.glob("logs/asap7/*/base"))
-    reports = list(work.glob("reports/asap7/*/base"))
+    logs = list(work.glob("logs/asap7/*/*"))
+    reports = list(work.glob("reports/asap7/*/*"))
     if len(logs) != 1 or len(reports) != 1:
         raise ReportError(f"{work}: no single flow folder of logs and reports")
     finish_path = logs[0] / "6_report.json"
@@ -73,9 +73,7 @@ def block_figures(work):
     route = read_json(route_path)
     counts, corners = read_corners(reports[0] / "6_corners.rpt")
     return {
-        "block": logs[0].parent.name,
-        "cells": int(metric(finish, finish_path, "finish__design__instance__count__stdcell")),
-        "macros": int(metric(finish, finish_path, "finish__design__instance__count__macros")),
+        "block": logs[0].parent.name + ("" if logs[0].name == "base" else f" ({logs[0].name})"),
         "area": metric(finish, finish_path, "finish__design__instance__area"),
         "utilization": metric(finish, finish_path, "finish__design__instance__utilization"),
         "drc": int(metric(route, route_path, "detailedroute__route__drc_errors")),
@@ -114,7 +112,7 @@ def main(folders):
             failed = True
             continue
         counts = figures["counts"]
-        print(f"{figures['block']}: {figures['cells']} cells and {figures['macros']} macros, "
+        print(f"{figures['block']}: {counts['cells']} cells and {counts['macros']} macros, "
               f"area {figures['area']:.0f} um2, utilization {100 * figures['utilization']:.1f}%, "
               f"{counts['routed nets']} of {counts['signal nets']} nets routed, "
               f"{counts['wiring faults']} wiring faults, {figures['drc']} DRC violations")

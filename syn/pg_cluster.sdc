@@ -35,8 +35,9 @@ set_output_delay -clock jtag_tck -min 1000 [get_ports jtag_tdo]
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks jtag_tck]
 
 # resets
-# The synchronous reset is distributed by a buffer tree after placement, so it
-# is left untimed here.
+# The synchronous reset reaches every register through a buffer tree that only
+# the layout builds, so it is left untimed until then. The layout lifts this
+# exception before clock tree synthesis and times the reset like any input.
 set_false_path -from [get_ports rst_n]
 # TRST is asserted with TCK stopped or running and released while TMS is high,
 # when the TAP stays in Test-Logic-Reset, so its release has no timing

@@ -8,6 +8,9 @@ PNR_BLOCKS ?= pg_core pg_cluster
 pnr_work = $(BUILD)/pnr/$(1)
 pnr_results = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 
+# Port delays count from virtual clocks, which follow the clock tree from the
+# floorplan on.
+#
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
 define pnr_block
@@ -22,7 +25,7 @@ pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	cd $(call pnr_work,$(1)) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  WORK_HOME=$(CURDIR)/$(call pnr_work,$(1)) DESIGN_CONFIG=$(CURDIR)/pnr/$(1)/config.mk \
 	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc \

@@ -8,16 +8,22 @@ set_clock_uncertainty 50 [get_clocks clk]
 create_clock -name jtag_tck -period $tck_period [get_ports jtag_tck]
 set_clock_uncertainty 50 [get_clocks jtag_tck]
 
+# The logic beyond the clk ports runs on the same clock tree as the cluster,
+# so their delays count from a virtual clock that the layout aligns with the
+# tree.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks clk_ports]
+
 # ports of the clk domain
 set jtag_ports [get_ports {jtag_tms jtag_tdi jtag_trst_n jtag_tdo}]
 set clk_inputs [delete_from_list [all_inputs] [get_ports {clk jtag_tck}]]
 set clk_inputs [delete_from_list $clk_inputs $jtag_ports]
 set clk_outputs [delete_from_list [all_outputs] [get_ports jtag_tdo]]
 
-set_input_delay -clock clk -max 500 $clk_inputs
-set_input_delay -clock clk -min 20 $clk_inputs
-set_output_delay -clock clk -max 500 $clk_outputs
-set_output_delay -clock clk -min 20 $clk_outputs
+set_input_delay -clock clk_ports -max 500 $clk_inputs
+set_input_delay -clock clk_ports -min 20 $clk_inputs
+set_output_delay -clock clk_ports -max 500 $clk_outputs
+set_output_delay -clock clk_ports -min 20 $clk_outputs
 
 # probe side of the TAP
 # The probe drives TMS and TDI on the falling edge of TCK and samples TDO on
@@ -32,7 +38,7 @@ set_output_delay -clock jtag_tck -min 1000 [get_ports jtag_tdo]
 # domain passes a two-register synchronizer, and data words are held stable by
 # a handshake until the far side acknowledges them, so no path between the two
 # clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks jtag_tck]
+set_clock_groups -asynchronous -group [get_clocks {clk clk_ports}] -group [get_clocks jtag_tck]
 
 # resets
 # The synchronous reset reaches every register through a buffer tree that only

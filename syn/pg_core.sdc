@@ -3,11 +3,16 @@ set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# The logic beyond the ports runs on the same clock tree as the core, so port
+# delays count from a virtual clock that the layout aligns with the tree.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks clk_ports]
+
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max 500 $inputs
-set_input_delay -clock clk -min 20 $inputs
-set_output_delay -clock clk -max 500 [all_outputs]
-set_output_delay -clock clk -min 20 [all_outputs]
+set_input_delay -clock clk_ports -max 500 $inputs
+set_input_delay -clock clk_ports -min 20 $inputs
+set_output_delay -clock clk_ports -max 500 [all_outputs]
+set_output_delay -clock clk_ports -min 20 [all_outputs]
 
 # The synchronous reset reaches every register through a buffer tree that only
 # the layout builds, so it is left untimed until then. The layout lifts this

@@ -5,8 +5,20 @@ PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-pnr_work = $(BUILD)/pnr/$(1)
-pnr_results = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
+# The cluster is laid out at the default build, or at another shipped build
+# (PNR_CLUSTER_BUILD=minimal) synthesized by the same recipe in a folder of its own.
+PNR_CLUSTER_BUILD ?= default
+pnr_build = $(if $(filter pg_cluster,$(1)),$(PNR_CLUSTER_BUILD),default)
+pnr_name = $(1)$(if $(filter default,$(call pnr_build,$(1))),,-$(call pnr_build,$(1)))
+pnr_syn = $(if $(filter default,$(call pnr_build,$(1))),$(BUILD)/syn,$(BUILD)/$(call pnr_build,$(1))/syn)
+pnr_work = $(BUILD)/pnr/$(call pnr_name,$(1))
+pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
+
+.PHONY: pnr-force
+pnr-force:
+
+$(BUILD)/%/syn/pg_cluster.v: pnr-force
+	$(MAKE) BUILD=$(BUILD)/$* SYNTH_PARAMS_pg_cluster="$(foreach p,$(PARAMS_$*),-G $(p))" $@
 
 # Port delays count from virtual clocks, which follow the clock tree from the
 # floorplan on.
@@ -14,11 +26,11 @@ pnr_results = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
 define pnr_block
-$(call pnr_results,$(1))/1_2_yosys.v: $(BUILD)/syn/$(1).v syn/$(1).sdc
+$(call pnr_results,$(1))/1_2_yosys.v: $(call pnr_syn,$(1))/$(1).v syn/$(1).sdc
 	rm -rf $(call pnr_work,$(1))
 	mkdir -p $(call pnr_results,$(1))
 	cp syn/$(1).sdc $(call pnr_results,$(1))/1_2_yosys.sdc
-	cp $(BUILD)/syn/$(1).v $$@
+	cp $(call pnr_syn,$(1))/$(1).v $$@
 
 .PHONY: pnr-$(1)
 pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
@@ -60,7 +72,7 @@ EQ_WALL ?= 3600
 EQ_FILES_pg_core := rtl/core/pg_core.f
 EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
 EQ_FILES_pg_cluster := $(RTL_F)
-EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_default),-G $(p))
+EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_$(PNR_CLUSTER_BUILD)),-G $(p))
 
 define eq_block
 .PHONY: pnr-equiv-$(1)

@@ -72,7 +72,7 @@ pnr:
 	$(MAKE) pnr-report
 
 pnr-report:
-	python3 pnr/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block))
+	python3 pnr/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(call pnr_work,$(block)))
 
 pnr-equiv: $(addprefix pnr-equiv-,$(PNR_BLOCKS))
 

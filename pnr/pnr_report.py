@@ -63,8 +63,8 @@ def read_corners(path):
 
 
 def block_figures(work):
-    logs = list(work.glob("logs/asap7/*/*"))
-    reports = list(work.glob("reports/asap7/*/*"))
+    logs = list(work.glob("logs/asap7/*/base"))
+    reports = list(work.glob("reports/asap7/*/base"))
     if len(logs) != 1 or len(reports) != 1:
         raise ReportError(f"{work}: no single flow folder of logs and reports")
     finish_path = logs[0] / "6_report.json"
@@ -73,7 +73,7 @@ def block_figures(work):
     route = read_json(route_path)
     counts, corners = read_corners(reports[0] / "6_corners.rpt")
     return {
-        "block": logs[0].parent.name + ("" if logs[0].name == "base" else f" ({logs[0].name})"),
+        "block": work.name,
         "area": metric(finish, finish_path, "finish__design__instance__area"),
         "utilization": metric(finish, finish_path, "finish__design__instance__utilization"),
         "drc": int(metric(route, route_path, "detailedroute__route__drc_errors")),

@@ -21,7 +21,8 @@ $(BUILD)/%/syn/pg_cluster.v: pnr-force
 	$(MAKE) BUILD=$(BUILD)/$* SYNTH_PARAMS_pg_cluster="$(foreach p,$(PARAMS_$*),-G $(p))" $@
 
 # Port delays count from virtual clocks, which follow the clock tree from the
-# floorplan on.
+# floorplan on. The flow's scripts would drop this setting from the environment
+# of each step, so they keep all variables.
 #
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
@@ -37,7 +38,7 @@ pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	cd $(call pnr_work,$(1)) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  WORK_HOME=$(CURDIR)/$(call pnr_work,$(1)) DESIGN_CONFIG=$(CURDIR)/pnr/$(1)/config.mk \
 	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) PNR_ALIGN_VIRTUAL_CLOCKS=1 KEEP_VARS=1 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc \

@@ -21,8 +21,8 @@ $(BUILD)/%/syn/pg_cluster.v: pnr-force
 	$(MAKE) BUILD=$(BUILD)/$* SYNTH_PARAMS_pg_cluster="$(foreach p,$(PARAMS_$*),-G $(p))" $@
 
 # Port delays count from virtual clocks, which follow the clock tree from the
-# floorplan on. The flow's scripts would drop this setting from the environment
-# of each step, so they keep all variables.
+# placement on: the hook sets this in the placed design that the later steps
+# read.
 #
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
@@ -38,7 +38,8 @@ pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	cd $(call pnr_work,$(1)) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  WORK_HOME=$(CURDIR)/$(call pnr_work,$(1)) DESIGN_CONFIG=$(CURDIR)/pnr/$(1)/config.mk \
 	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) PNR_ALIGN_VIRTUAL_CLOCKS=1 KEEP_VARS=1 \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) \
+	  POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_port_clocks.tcl \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc \

@@ -59,6 +59,7 @@ Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all
 | `dv/` | reference model (`dv/model`), top-level testbench and tests (`dv/tb`, `dv/tests`), unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), mutants (`dv/mutants`) |
 | `doc/` | the specification, in reStructuredText, starting at `doc/index.rst` |
 | `syn/` | timing constraints and the timing report script |
+| `pnr/` | layout configuration of each block for the OpenROAD flow scripts, the flow's hooks and the layout report script |
 | `tools/` | everything that names the installed tools, with their versions (`tools/README.rst`) |
 
 ## Running
@@ -76,6 +77,9 @@ Outside CI:
 | target | what it does |
 |---|---|
 | `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
+| `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. `PNR_CLUSTER_BUILD=minimal` lays out the cluster at the minimal build. A second call goes on from the last finished stage |
+| `make pnr-equiv` | equivalence of each routed netlist with its RTL (`make pnr-equiv-pg_core`, `make pnr-equiv-pg_cluster`) |
+| `make gate-smoke`, `make gate-reset` | the synthesized default cluster of `make synth` in simulation from unknown register values: the smoke test against the model, and every control output known after reset |
 | `make formal` | proofs of the router's properties at two, three and four units, and of the static capability at two to eight units (`dv/formal`) |
 | `make perf` | the kernels at the default build, fault-free and under every single operator fault with a twin, after engine repair and delay-only |
 | `make boot-repair-cycles` | full boot repair with one operator fault on every core, at four and eight cores |

@@ -24,6 +24,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 export MACRO_PLACE_HALO = 2 2
 
+# Hold is repaired with time to spare, because the routed wires of the core
+# took 10 ps of hold slack at the fast corner from the RAM macros' data pins.
+export HOLD_SLACK_MARGIN = 25
+
 # reset timing switched on behind the placement
 export PRE_CTS_TCL = $(PNR_HOME)/time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corner_report.tcl

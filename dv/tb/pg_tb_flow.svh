@@ -386,8 +386,7 @@
     end
   endtask
 
-  // A gate-level run has no retire monitor and no fault plant, so register writes are not
-  // compared one by one and the router counters are not read.
+  // a gate-level run has no retire monitor, so its register writes are not compared one by one
   task automatic compare_all();
 `ifndef PG_GATE_LEVEL
     compare_destinations();
@@ -396,9 +395,7 @@
     compare_ext_memory();
     for (int core = 0; core < NUM_CORES; core++) compare_dtcm(core);
     compare_core_registers();
-`ifndef PG_GATE_LEVEL
     check_router_counters();
-`endif
   endtask
 
   // one task per core, each image built by the test

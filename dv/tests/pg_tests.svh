@@ -1,6 +1,7 @@
   `include "test_smoke.svh"
   `include "test_reset_known.svh"
-  // the gate-level build runs these two alone, because the others reach RTL nets
+  `include "test_fault_common.svh"
+  // the gate-level build runs these two tests alone, because the others reach RTL nets
 `ifndef PG_GATE_LEVEL
   `include "test_isa_alu.svh"
   `include "test_isa_shift.svh"
@@ -23,7 +24,6 @@
   `include "test_jtag_openocd.svh"
   `include "test_review.svh"
   `include "test_mutant_regs.svh"
-  `include "test_fault_common.svh"
   `include "test_fault_random.svh"
   `include "test_fault_directed.svh"
   `include "test_kernel_run.svh"

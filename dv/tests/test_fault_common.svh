@@ -59,6 +59,9 @@
                       value));
 
       model.set_fault_map(core, set.fmap_op, set.fmap_mux);
+`ifdef PG_GATE_LEVEL
+      if (!set.empty()) fail("the gate-level build has no fault plant");
+`else
       foreach (set.faults[index]) begin
         fault_t f;
         f = set.faults[index];
@@ -68,6 +71,7 @@
           default: u_plant.stuck_path(core, f.unit, f.index, f.producer, f.path, f.mask[31:0], f.value[31:0]);
         endcase
       end
+`endif
       if (!set.empty())
         note($sformatf("core %0d: %s, faults %s", core, router_delay_only[core] ? "delay only" : "reroute and split",
                        set.describe()));
@@ -84,7 +88,9 @@
       bit empty_map;
 
       // a test that plants faults without a host-written map checks the diagnosed map itself
+`ifndef PG_GATE_LEVEL
       if (!faults_configured && u_plant.active != 0) continue;
+`endif
       empty_map = !faults_configured || fault_sets[core].empty();
 
       // with nothing planted, a boot self-test must leave the map empty

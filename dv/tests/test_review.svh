@@ -835,7 +835,8 @@
 
   // R2-4: the default operator mix and a bundle of four accumulates and two loads
 
-  // the spec's rule: ALU everywhere, SHIFT on 0, 2 and the last unit, MAC on all but the last
+  // the spec's rule: ALU everywhere, SHIFT on 0 and on 2 and 3 unless load-store (the last unit
+  // too below five units), MAC on all but the last
   function automatic bit [31:0] review_default_mix_word(int units);
     bit [31:0] word;
     word = '0;
@@ -933,7 +934,7 @@
           check(value[3*unit+OPS_ALU] == 1'b1, $sformatf("core %0d UNIT_OPS 'o%0o: no ALU on unit %0d", core, value, unit));
           check(value[3*unit+OPS_MAC] == (unit != NUM_UNITS - 1),
                 $sformatf("core %0d UNIT_OPS 'o%0o: MAC bit of unit %0d is %0d", core, value, unit, value[3*unit+OPS_MAC]));
-          check(value[3*unit+OPS_SHIFT] == (unit == 0 || unit == 2 || unit == NUM_UNITS - 1),
+          check(value[3*unit+OPS_SHIFT] == table_word[3*unit+OPS_SHIFT],
                 $sformatf("core %0d UNIT_OPS 'o%0o: SHIFT bit of unit %0d is %0d", core, value, unit,
                           value[3*unit+OPS_SHIFT]));
         end

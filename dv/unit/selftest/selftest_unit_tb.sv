@@ -5,8 +5,9 @@
 // in the fault model, and the signatures come from the generated table.
 module selftest_unit_tb #(
     parameter int NumUnits = 6,
-    // zero selects the default mix: an ALU everywhere, shifters on units 0, 2 and the last,
-    // multiply-accumulate on all but the last
+    // zero selects the default mix: an ALU everywhere, shifters on unit 0 and on units 2 and 3
+    // where they are not load-store units (the last unit too below five units), multiply-accumulate
+    // on all but the last
     parameter logic [23:0] Mix = '0
 );
 
@@ -22,7 +23,8 @@ module selftest_unit_tb #(
     if (Mix != 0) return Mix[NumUnits*3-1:0];
     for (int u = 0; u < NumUnits; u++) begin
       ops[3*u]   = 1'b1;
-      ops[3*u+1] = (u == 0) || (u == 2) || (u == NumUnits - 1);
+      ops[3*u+1] = (u == 0) || (((u == 2) || (u == 3)) && (u < NumUnits - 2)) ||
+          ((u == NumUnits - 1) && (NumUnits < 5));
       ops[3*u+2] = u != NumUnits - 1;
     end
     return ops;

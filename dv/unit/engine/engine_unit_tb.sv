@@ -31,7 +31,8 @@ module engine_unit_tb;
           mix[3*u+`PG_OPS_MAC]   = u % 2 == 0;
         end
         default: begin
-          mix[3*u+`PG_OPS_SHIFT] = u == 0 || u == 2 || u == NUM_UNITS - 1;
+          mix[3*u+`PG_OPS_SHIFT] = u == 0 || ((u == 2 || u == 3) && u < NUM_UNITS - 2) ||
+              (u == NUM_UNITS - 1 && NUM_UNITS < 5);
           mix[3*u+`PG_OPS_MAC]   = u != NUM_UNITS - 1;
         end
       endcase
@@ -875,11 +876,19 @@ module engine_unit_tb;
                 ));
   endtask
 
-  // every slot full, shifter of unit 0 faulty: the shift rotates with an ALU operation
+  // lowest unit above the given one with a shifter in core 0's mix
+  function automatic int next_shifter(int above);
+    logic [3*MaxUnits-1:0] mix = core_mix(0);
+    for (int u = above + 1; u < NUM_UNITS; u++) if (mix[3*u+`PG_OPS_SHIFT]) return u;
+    return -1;
+  endfunction
+
+  // every slot full, shifter of unit 0 faulty: the shift rotates with an ALU operation on the
+  // next shifter
   task automatic case_rotation();
     fmap_t f = '0;
     bundle_t expected;
-    int partner = NUM_UNITS > 2 ? 2 : 1;
+    int partner = next_shifter(0);
     int took;
     directed_image(0, 2);
     image_in[0][0] = slot_word(2, `PG_SHIFT_RI, 0, 0, 20, 1, 3 << 1, `PG_SFN_SHL);
@@ -902,12 +911,13 @@ module engine_unit_tb;
     expect_bundle("shift moved to a NOP slot", 1, expected, 0);
   endtask
 
-  // the rotation through unit 2 would need a faulty result path into unit 0, so the
-  // search must return through the last unit instead
+  // the rotation through unit 2 would need a faulty result path into unit 0, so the search
+  // must return through the next shifter above unit 2 instead, or through unit 1 where unit 2
+  // has the only other shifter
   task automatic case_rotation_path();
     fmap_t f = '0;
     bundle_t expected;
-    int last = NUM_UNITS - 1;
+    int last = next_shifter(2);
     int took;
     directed_image(0, 2);
     image_in[0][1] = slot_word(1, `PG_ALU_RR, 0, 0, 1, 4, 5, `PG_FN_ADD);
@@ -922,8 +932,14 @@ module engine_unit_tb;
     if (!engine_alive) return;
     check_image("rotation around a faulty path", 1);
     expected = image_in[1];
-    expected[0] = image_in[1][last];
-    expected[last] = image_in[1][0];
+    if (last >= 0) begin
+      expected[0] = image_in[1][last];
+      expected[last] = image_in[1][0];
+    end else begin
+      expected[0] = image_in[1][1];
+      expected[1] = image_in[1][2];
+      expected[2] = image_in[1][0];
+    end
     expect_bundle("rotation around a faulty path", 1, expected, 0);
   endtask
 
@@ -996,32 +1012,36 @@ module engine_unit_tb;
     expect_bundle("fourth bundle of a loop body", 6, image_in[6], 0);
   endtask
 
-  // shifter of unit 0 faulty in the default mix: after a bundle with two loads the last unit, the
-  // only free shifter, cannot take a register write, so the two-shift bundle is marked; without
-  // the loads before it the same bundle moves its shift to the last unit
+  // alternating mix of core 3, shifts on every shifter below the load-store units and the one of
+  // unit 1 faulty: after a bundle with two loads the shifter of a load-store unit, the only free
+  // one, cannot take a register write, so the bundle is marked; without the loads before it the
+  // same bundle moves its shift there
   task automatic case_write_port();
     fmap_t f = '0;
     bundle_t expected;
-    logic [31:0] first_shift = slot_word(2, `PG_SHIFT_RI, 0, 0, 20, 1, 3 << 1, `PG_SFN_SHL);
-    logic [31:0] second_shift = slot_word(2, `PG_SHIFT_RI, 0, 0, 21, 3, 5 << 1, `PG_SFN_SHL);
+    logic [3*MaxUnits-1:0] mix = core_mix(3);
+    int free_shifter = -1;
     int took;
-    directed_image(0, 3);
+    directed_image(3, 3);
     image_in[0][NUM_UNITS-2] = load_word(8, 2);
     image_in[0][NUM_UNITS-1] = load_word(9, 2);
-    image_in[1][0] = first_shift;
-    image_in[1][2] = second_shift;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (!mix[3*u+`PG_OPS_SHIFT]) continue;
+      if (u < NUM_UNITS - 2) image_in[1][u] = slot_word(2, `PG_SHIFT_RI, 0, 0, 20 + u, 1 + u, 3 << 1, `PG_SFN_SHL);
+      else if (free_shifter < 0) free_shifter = u;
+    end
     image_in[2] = image_in[1];
-    f.op[`PG_OPS_SHIFT] = 1;
+    f.op[3*1+`PG_OPS_SHIFT] = 1;
     fmap = mask_fmap(f);
     set_bus(100, 100, 5, 5);
     run_engine("write port after two loads", took);
     if (!engine_alive) return;
     check_image("write port after two loads", 0);
-    expect_bundle("two shifts after two loads", 1, image_in[1], 1);
+    expect_bundle("shifts after two loads", 1, image_in[1], 1);
     expected = image_in[2];
-    expected[0] = '0;
-    expected[NUM_UNITS-1] = first_shift;
-    expect_bundle("two shifts after no load", 2, expected, 0);
+    expected[1] = '0;
+    expected[free_shifter] = image_in[2][1];
+    expect_bundle("shifts after no load", 2, expected, 0);
   endtask
 
   int seed = 1;

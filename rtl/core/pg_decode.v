@@ -147,6 +147,7 @@ module pg_decode #(
   reg [        15:0] kept_count_reg;
   reg                kept_halt_reg;
   reg                kept_reti_reg;
+  reg [        31:0] kept_cycles_reg;
 
   // ID register load
   always @(posedge clk) begin
@@ -211,7 +212,11 @@ module pg_decode #(
 
   assign ctrl_read_addr = ctrl_ra;
 
-  // special registers issued as movi; the call link keeps its class, because it passes no operator
+  // special registers issued as movi; the call link keeps its class, because it passes no operator.
+  // A delayed MFSR of CYCLE takes the count kept at the first issue cycle. The other special
+  // registers cannot change between the issue cycles of one bundle.
+  wire                split;
+  wire    [     31:0] bundle_cycles = split ? kept_cycles_reg : sr_cycles;
   reg     [NU*32-1:0] slot_immediate;
   reg     [   NU-1:0] slot_rewrite;
   integer             k;
@@ -226,7 +231,7 @@ module pg_decode #(
           `PG_SR_TASK_ID: slot_immediate[k*32+:32] = {29'd0, core_task_id};
           `PG_SR_EPC: slot_immediate[k*32+:32] = {{(32 - `PG_PC_W) {1'b0}}, sr_epc};
           `PG_SR_CAUSE: slot_immediate[k*32+:32] = {28'd0, sr_cause};
-          `PG_SR_CYCLE: slot_immediate[k*32+:32] = sr_cycles;
+          `PG_SR_CYCLE: slot_immediate[k*32+:32] = bundle_cycles;
           default: slot_immediate[k*32+:32] = 32'd0;
         endcase
       end
@@ -273,7 +278,6 @@ module pg_decode #(
   wire             id_stall = (|slot_stall_a) || (|slot_stall_b) || (|own_port_stall) || ctrl_stall;
 
   // stage progress
-  wire             split;
   wire             id_go = frontend_enable && !boundary_block;
   wire             bad_bundle = id_illegal_reg || id_unrepairable_reg;
 
@@ -476,6 +480,7 @@ module pg_decode #(
       kept_count_reg  <= count_now;
       kept_halt_reg   <= halt_now;
       kept_reti_reg   <= reti_now;
+      kept_cycles_reg <= sr_cycles;
     end
   end
 

@@ -19,6 +19,7 @@ dv/checkers/pg_fault_checker.sv
 dv/checkers/pg_boundary_checker.sv
 dv/tb/tb_top.sv
 dv/checkers/pg_router_checker.sv
+dv/checkers/pg_decode_checker.sv
 dv/checkers/pg_irq_checker.sv
 dv/checkers/pg_selftest_start_checker.sv
 dv/checkers/pg_debug_checker.sv

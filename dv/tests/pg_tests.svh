@@ -89,6 +89,7 @@
   `PG_TEST(router_split_mac_in_flight)
   `PG_TEST(router_forwarding_fault)
   `PG_TEST(router_split_memory_order)
+  `PG_TEST(router_split_mfsr)
   `PG_TEST(router_multi_cycle_split)
   `PG_TEST(router_hold_paths)
   `PG_TEST(router_unit0_control)

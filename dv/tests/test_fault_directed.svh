@@ -112,6 +112,117 @@
                                                           "reroute and split", fallback, expected_fallback));
   endtask
 
+  // Cycle count of a straight-line program from ENTRY 0 to its HALT, by the rule of the pipeline
+  // specification (Cycle count). router_waits[i] and later[i] hold the router's forwarding waits
+  // and later issue cycles of bundle i, and apart[i] is set when its two memory operations issue
+  // in different cycles. Results of a split bundle are taken from its last issue cycle, which is
+  // exact where no bundle reads them within their latency. Memory operations
+  // must be unpredicated word accesses to the data TCM through a base register listed in
+  // base_value, because the bank hold is only known for those here. first_issue receives the
+  // first issue cycle of every bundle up to the HALT, and holds the bank hold cycles.
+  typedef struct {
+    int cycle;
+    int distance;
+    bit predicated;
+  } rule_producer_t;
+
+  function automatic int rule_cycles(pg_program prog, bit [31:0] base_value[int], int router_waits[int],
+                                     int later[int], bit apart[int], ref int first_issue[$], output int holds);
+    rule_producer_t producers[64][$];
+    int load_cycle[MAX_UNITS];
+    int previous;
+    int last_busy;
+    int halt_cycle;
+    first_issue.delete();
+    for (int unit = 0; unit < MAX_UNITS; unit++) load_cycle[unit] = -10;
+    previous = 2;
+    last_busy = -10;
+    holds = 0;
+    halt_cycle = -1;
+    for (int index = 0; index < prog.size() && halt_cycle < 0; index++) begin
+      bundle_t bundle;
+      int ready;
+      int issue;
+      int banks[$];
+      bit halt;
+      bit busy;
+      bundle = prog.bundles[index];
+      ready = previous + 1;
+      halt = 0;
+      busy = 0;
+
+      // interlock wait against the issue cycles of older bundles
+      for (int unit = 0; unit < prog.view.num_units; unit++) begin
+        slot_t op;
+        int reads[$];
+        int writes[$];
+        op = bundle_get(bundle, unit);
+        if (f_class(op) == CLASS_NOP) continue;
+        if (f_class(op) == CLASS_CTRL) begin
+          if (f_op(op) != CTRL_HALT || f_pred(op) != 0 || f_sense(op))
+            $fatal(1, "rule_cycles: bundle %0d holds a control operation other than an unpredicated HALT", index);
+          halt = 1;
+          continue;
+        end
+        busy = 1;
+        op_resources(op, reads, writes);
+        foreach (reads[entry]) begin
+          if (reads[entry] >= 64) continue;
+          for (int older = 0; older < producers[reads[entry]].size(); older++) begin
+            rule_producer_t producer;
+            producer = producers[reads[entry]][older];
+            if (producer.cycle + producer.distance > ready) ready = producer.cycle + producer.distance;
+            if (!producer.predicated) break;
+          end
+        end
+        if (prog.view.is_lsu(unit) && writes.size() > 0 && writes[0] < 64 && f_class(op) != CLASS_MEM &&
+            load_cycle[unit] + 2 > ready)
+          ready = load_cycle[unit] + 2;
+        if (f_class(op) == CLASS_MEM) begin
+          bit [31:0] address;
+          if (f_pred(op) != 0 || f_sense(op) || (f_op(op) != MEM_LDW && f_op(op) != MEM_STW) ||
+              !base_value.exists(f_ra(op)))
+            $fatal(1, "rule_cycles: bundle %0d unit %0d holds a memory operation the rule is not applied to", index,
+                   unit);
+          address = base_value[f_ra(op)] + f_imm10(op);
+          if (address >= 32'h0001_0000) $fatal(1, "rule_cycles: bundle %0d reaches address 0x%08h", index, address);
+          banks.push_back(int'(address[3:2]));
+        end
+      end
+      if (router_waits.exists(index)) ready += router_waits[index];
+      first_issue.push_back(ready);
+      issue = ready + (later.exists(index) ? later[index] : 0);
+
+      // one hold cycle when both load-store units meet in one bank
+      if (banks.size() == 2 && banks[0] == banks[1] && !(apart.exists(index) && apart[index])) holds++;
+
+      // results of the bundle
+      for (int unit = 0; unit < prog.view.num_units; unit++) begin
+        slot_t op;
+        int reads[$];
+        int writes[$];
+        op = bundle_get(bundle, unit);
+        if (f_class(op) == CLASS_NOP || f_class(op) == CLASS_CTRL) continue;
+        op_resources(op, reads, writes);
+        foreach (writes[entry]) begin
+          rule_producer_t producer;
+          if (writes[entry] >= 64) continue;
+          producer.cycle = issue;
+          producer.distance = (f_class(op) == CLASS_MEM) ? 3 :
+              (f_class(op) == CLASS_MAC && (f_op(op) == MAC_MUL || f_op(op) == MAC_ACCRD)) ? 2 : 1;
+          producer.predicated = (f_pred(op) != 0) || f_sense(op);
+          producers[writes[entry]].push_front(producer);
+        end
+        if (f_class(op) == CLASS_MEM && f_op(op) == MEM_LDW) load_cycle[unit] = issue;
+      end
+      if (busy) last_busy = issue;
+      if (halt) halt_cycle = issue;
+      previous = issue;
+    end
+    if (halt_cycle < 0) $fatal(1, "rule_cycles: the program has no HALT");
+    return ((halt_cycle + 1 > last_busy + 5) ? halt_cycle + 1 : last_busy + 5) + holds;
+  endfunction
+
   // MAC units of core 0 in ascending order
   function automatic void mac_units(ref int units[$]);
     units.delete();
@@ -205,11 +316,18 @@
   endtask
 
   // DR-5 and DR-6: memory operations of a split bundle that meet one word keep bundle order, and
-  // two stores to one word are never exchanged
+  // two stores to one word are never exchanged. The router rules give each case its cycles, in
+  // either mode, because no case can reroute. In the DR-5 cases the delayed operation takes the
+  // other load-store unit in the second issue cycle, and the operation it must not pass finds
+  // its own unit taken or faulty there and issues in a third (two added cycles, the memory
+  // operations in different cycles). In the DR-6 case the bundle waits one cycle for the
+  // write-back path and then issues whole, so its two stores meet in one bank (one added cycle
+  // and one hold cycle).
   task automatic test_router_split_memory_order();
     bit ok;
     bit [31:0] reroutes;
     bit [31:0] fallback;
+    bit [31:0] cycles;
     int first;
     int second;
     first = NUM_UNITS - 2;
@@ -219,6 +337,14 @@
         string name;
         int index;
         int clean;
+        int case_index;
+        int router_waits[int];
+        int later[int];
+        bit apart[int];
+        bit [31:0] bases[int];
+        int first_issue[$];
+        int holds;
+        int expected;
         fault_case_begin(mode);
         case (scenario)
           0: fault_case_set.add_mux(second, `PG_OPERAND_A, 32'hFFFF_FFFF, 32'h0000_0010);
@@ -239,36 +365,88 @@
           0: begin
             // store on the lower slot, load of the same word on the faulty higher slot
             name = "DR-5 store then delayed load";
-            void'(fault_case_bundle('{first, second}, '{enc_stw(10, FAULT_REG_STORE, 0), enc_ldw(20,
-                                                                                                  FAULT_REG_STORE, 0)}));
+            case_index = fault_case_bundle('{first, second}, '{enc_stw(10, FAULT_REG_STORE, 0), enc_ldw(20,
+                                                                                                  FAULT_REG_STORE, 0)});
           end
           1: begin
             name = "DR-5 delayed lower store, two stores to one word";
-            void'(fault_case_bundle('{first, second}, '{enc_stw(10, FAULT_REG_STORE, 0), enc_stw(11,
-                                                                                                  FAULT_REG_STORE, 0)}));
+            case_index = fault_case_bundle('{first, second}, '{enc_stw(10, FAULT_REG_STORE, 0), enc_stw(11,
+                                                                                                  FAULT_REG_STORE, 0)});
           end
           2: begin
             name = "DR-5 delayed load then store";
-            void'(fault_case_bundle('{first, second}, '{enc_ldw(20, FAULT_REG_STORE, 0), enc_stw(12,
-                                                                                                  FAULT_REG_STORE, 0)}));
+            case_index = fault_case_bundle('{first, second}, '{enc_ldw(20, FAULT_REG_STORE, 0), enc_stw(12,
+                                                                                                  FAULT_REG_STORE, 0)});
           end
           default: begin
             // DR-6: the lower store's data comes over the faulty result path
             name = "DR-6 two stores to one word, faulty path into the lower store";
             void'(fault_case_bundle('{(NUM_UNITS > 2) ? 1 : 0}, '{enc_add(21, 10, 11)}));
-            void'(fault_case_bundle('{first, second}, '{enc_stw(21, FAULT_REG_STORE, 0), enc_stw(12,
-                                                                                                  FAULT_REG_STORE, 0)}));
+            case_index = fault_case_bundle('{first, second}, '{enc_stw(21, FAULT_REG_STORE, 0), enc_stw(12,
+                                                                                                  FAULT_REG_STORE, 0)});
           end
         endcase
         fault_case_prog.nops(4);
         index = fault_case_bundle('{clean}, '{enc_ldw(26, FAULT_REG_STORE, 0)});
         fault_case_prog.nops(4);
         fault_case_run(name, ok, reroutes, fallback);
+        if (!ok) continue;
 
-        // the order rules decide the issue cycles; at least one is added and nothing is moved
-        fault_case_expect(name, ok, reroutes, fallback, 0, FAULT_ANY);
-        if (ok) check(fallback >= 1, $sformatf("%s: FALLBACK_CYCLES %0d, the bundle must split or wait", name,
-                                               fallback));
+        if (scenario == 3) router_waits[case_index] = 1;
+        else later[case_index] = 2;
+        apart[case_index] = (scenario != 3);
+        bases[FAULT_REG_STORE] = STORE_AREA;
+        fault_case_expect(name, ok, reroutes, fallback, 0, (scenario == 3) ? 1 : 2);
+        expected = rule_cycles(fault_case_prog, bases, router_waits, later, apart, first_issue, holds);
+        reg_read(core_reg(0, `PG_CORE_CYCLES), cycles);
+        check(cycles == 32'(expected), $sformatf("%s, %s: CYCLES %0d, the cycle-count rule gives %0d", name,
+                                                 mode ? "delay only" : "reroute and split", cycles, expected));
+      end
+    end
+  endtask
+
+  // MFSR of CYCLE in a split bundle: with the ALU of unit 0 faulty and every slot busy, the MFSR
+  // of slot 0 has no idle unit to go to and issues in a second cycle on unit 1. Both MFSR of the
+  // bundle return the count before its first issue cycle, which the cycle-count rule gives.
+  task automatic test_router_split_mfsr();
+    bit ok;
+    bit [31:0] reroutes;
+    bit [31:0] fallback;
+    bit [31:0] cycles;
+    for (int mode = 0; mode < 2; mode++) begin
+      string name;
+      int case_index;
+      int router_waits[int];
+      int later[int];
+      bit apart[int];
+      bit [31:0] bases[int];
+      int first_issue[$];
+      int holds;
+      int expected;
+      name = "MFSR of CYCLE delayed by a split";
+      fault_case_begin(mode);
+      fault_case_set.add_operator(0, OPS_ALU);
+      fault_case_setup();
+      case_index = fault_case_bundle('{0, 1}, '{enc_mfsr(20, SR_CYCLE), enc_mfsr(21, SR_CYCLE)});
+      fault_case_fill(case_index);
+      fault_case_run(name, ok, reroutes, fallback);
+      if (!ok) continue;
+
+      later[case_index] = 1;
+      fault_case_expect(name, ok, reroutes, fallback, 0, 1);
+      expected = rule_cycles(fault_case_prog, bases, router_waits, later, apart, first_issue, holds);
+      reg_read(core_reg(0, `PG_CORE_CYCLES), cycles);
+      check(cycles == 32'(expected), $sformatf("%s, %s: CYCLES %0d, the cycle-count rule gives %0d", name,
+                                               mode ? "delay only" : "reroute and split", cycles, expected));
+      for (int rd = 20; rd <= 21; rd++) begin
+        if (observed_regs[0][rd].size() != 1) begin
+          fail($sformatf("%s: r%0d written %0d times, once expected", name, rd, observed_regs[0][rd].size()));
+          continue;
+        end
+        check(observed_regs[0][rd][0] == 32'(first_issue[case_index] - 1),
+              $sformatf("%s, %s: r%0d = %0d, the count before the first issue cycle is %0d", name,
+                        mode ? "delay only" : "reroute and split", rd, observed_regs[0][rd][0],
+                        first_issue[case_index] - 1));
       end
     end
   endtask
@@ -495,14 +673,35 @@
     check(value[3], $sformatf("unrepairable shift: IRQ_STATUS 0x%02h without the core-exception event", value));
   endtask
 
+  // memory operations of a random program turned into unpredicated word accesses to the data
+  // TCM, loads from the data area and stores to the store area, so that its bank holds follow
+  // from the program
+  function automatic void rule_local_memory(pg_program prog);
+    foreach (prog.bundles[index])
+      for (int unit = 0; unit < prog.view.num_units; unit++) begin
+        slot_t op;
+        int offset;
+        op = bundle_get(prog.bundles[index], unit);
+        if (f_class(op) != CLASS_MEM) continue;
+        offset = int'($signed(f_imm10(op))) & ~3;
+        if (f_op(op) >= MEM_STW) op = enc_stw(f_rd(op), pg_random_program::BASE_STORE, offset);
+        else op = enc_ldw(f_rd(op), (f_ra(op) == pg_random_program::BASE_STORE) ? pg_random_program::BASE_STORE :
+                          pg_random_program::BASE_DATA, offset);
+        prog.bundles[index] = bundle_set(prog.bundles[index], unit, op);
+      end
+  endfunction
+
   // With an empty map the router adds no cycle: straight-line random programs without control
-  // operations take CYCLES = BUNDLES + INTERLOCK + hold cycles + a constant pipeline fill, the
-  // same constant on every core, with no map written and with an empty map written in either
-  // router mode. Every boot clears REPAIR_CFG, so no self-test runs.
+  // operations take exactly the CYCLES that the cycle-count rule gives for the program, with no
+  // map written and with an empty map written in either router mode. INTERLOCK, HOLD_BANK and
+  // BUNDLES must match the rule's waits, holds and bundles as well. Every boot clears
+  // REPAIR_CFG, so no self-test runs.
   task automatic test_router_empty_map();
     bit ok;
-    int fill;
-    fill = -1;
+    int expected_cycles[NUM_CORES];
+    int expected_waits[NUM_CORES];
+    int expected_holds[NUM_CORES];
+    int expected_bundles[NUM_CORES];
     for (int pass = 0; pass < 3; pass++) begin
       setup_environment();
       u_mem.clear_memory();
@@ -510,10 +709,25 @@
       one_task_per_core();
       for (int core = 0; core < NUM_CORES; core++) begin
         pg_random_program generator;
+        pg_program prog;
+        bit [31:0] bases[int];
+        int router_waits[int];
+        int later[int];
+        bit apart[int];
+        int first_issue[$];
         generator = new(views[core], 4100 + core, 40);
         generator.control_ops = 0;
         generator.register_pool = NUM_UNITS + 2;
-        images[core].take(generator.generate_program(core));
+        prog = generator.generate_program(core);
+        rule_local_memory(prog);
+        bases[pg_random_program::BASE_DATA] = DATA_DST;
+        bases[pg_random_program::BASE_STORE] = STORE_AREA;
+        expected_cycles[core] = rule_cycles(prog, bases, router_waits, later, apart, first_issue,
+                                            expected_holds[core]);
+        expected_bundles[core] = first_issue.size();
+        expected_waits[core] = 0;
+        foreach (first_issue[index]) expected_waits[core] += first_issue[index] - ((index == 0) ? 3 : first_issue[index-1] + 1);
+        images[core].take(prog);
         fill_data(images[core], DATA_BYTES / 4, 4200 + core);
         images[core].req[3] = 1'b1;
       end
@@ -525,27 +739,20 @@
       compare_all();
       for (int core = 0; core < NUM_CORES; core++) begin
         bit [31:0] value;
-        int added;
-        int cycles;
+        string where;
+        where = $sformatf("empty map, pass %0d, core %0d", pass, core);
         reg_read(core_reg(core, `PG_CORE_CYCLES), value);
-        cycles = int'(value);
-        added = 0;
+        check(value == 32'(expected_cycles[core]), $sformatf("%s: CYCLES %0d, the cycle-count rule gives %0d", where,
+                                                             value, expected_cycles[core]));
         reg_read(core_reg(core, `PG_CORE_BUNDLES), value);
-        added += int'(value);
+        check(value == 32'(expected_bundles[core]), $sformatf("%s: BUNDLES %0d, the program issues %0d", where, value,
+                                                              expected_bundles[core]));
         reg_read(core_reg(core, `PG_CORE_INTERLOCK), value);
-        added += int'(value);
+        check(value == 32'(expected_waits[core]), $sformatf("%s: INTERLOCK %0d, the interlock rule gives %0d", where,
+                                                            value, expected_waits[core]));
         reg_read(core_reg(core, `PG_CORE_HOLD_BANK), value);
-        added += int'(value);
-        reg_read(core_reg(core, `PG_CORE_HOLD_MERGE), value);
-        added += int'(value);
-        reg_read(core_reg(core, `PG_CORE_HOLD_REMOTE), value);
-        added += int'(value);
-        reg_read(core_reg(core, `PG_CORE_HOLD_EXT), value);
-        added += int'(value);
-        if (fill < 0) fill = cycles - added;
-        check(cycles - added == fill,
-              $sformatf("empty map, pass %0d, core %0d: CYCLES %0d is BUNDLES, interlocks and holds plus %0d, other runs %0d",
-                        pass, core, cycles, cycles - added, fill));
+        check(value == 32'(expected_holds[core]), $sformatf("%s: HOLD_BANK %0d, the bank rule gives %0d", where, value,
+                                                            expected_holds[core]));
       end
     end
   endtask

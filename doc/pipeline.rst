@@ -134,6 +134,17 @@ Events after ID hold the whole pipeline. During a hold all stages from IF1 to EX
 
 Each hold cycle is counted once, in the first of HOLD_REMOTE, HOLD_EXT, HOLD_MERGE and HOLD_BANK whose cause is present in that cycle. A local access that waits for the data TCM initialisation is counted in HOLD_BANK. The memory side of these events is specified in :doc:`memory`.
 
+Cycle count
+-----------
+
+CYCLES (:doc:`interface`) counts every cycle from the one after the core is started (START or its release at boot) up to the cycle in which it reports halted. The entry bundle is fetched in IF1 in the first counted cycle, so with no wait it issues in cycle 3. For a program that runs straight from ENTRY to a HALT, without branches, loops, interrupts or accesses to the program TCM from outside, the count follows from the program alone:
+
+* Bundle *i* issues first in cycle *f(i) = c(i-1) + 1 + w(i) + v(i)* and last in *c(i) = f(i) + s(i)*, with *c(-1) = 2*. The wait *w(i)* is the least number of cycles that meets every condition of the interlock table above, with distances counted in issue cycles from the producers' own. Where the youngest producers of an operand are predicated, every candidate (Predicated producers above) must meet the table, and an operation with ``pred = 0`` and ``sense = 1`` counts as predicated. *v(i)* is the number of the router's forwarding waits and *s(i)* the number of later issue cycles of a split (:doc:`repair`), both zero with an empty fault map.
+* Each hold cycle of the table above adds one cycle. A bundle whose two load-store units access one data TCM bank in the same issue cycle causes one.
+* The HALT bundle issues in cycle *h*. The core reports halted at the end of the first cycle after *h* in which RR, EX1, EX2 and EX3 hold no operation. If the last bundle that issued an operation did so in cycle *l*, that cycle is the later of *h + 1* and *l + 5*.
+
+CYCLES is therefore the later of *h + 1* and *l + 5*, plus the hold cycles. A program of *N* bundles, the HALT bundle included, whose last bundle before the HALT holds an operation and which meets no hold takes *N + 6* cycles plus its waits, forwarding waits and later issue cycles. BUNDLES counts the *N* bundles, a split bundle once. An MFSR of CYCLE in bundle *i* returns the number of cycles counted before the bundle's first issue cycle, also when a split delays it, which is *f(i) - 1* when no hold came before.
+
 Control operations
 ------------------
 

@@ -33,7 +33,6 @@ The router is built as described in ``pg_router``, which decode instantiates (it
 * In a later issue cycle the delayed operations that are neither stores nor accumulator writes take their units first, in slot order, and the stores and accumulator writes follow, in slot order. A store then meets a delayed load of a higher slot in the same cycle instead of waiting a cycle for it.
 * A store is rerouted only when it is the only store of its bundle, and in a later issue cycle a store takes a unit only above the units of the stores that issue before it in that cycle, or waits.
 * A forwarding wait is also taken when the operation whose path is faulty would be delayed anyway to keep bundle order.
-* An MFSR of CYCLE that is delayed returns the counter of its own issue cycle.
 
 In cycles in which ID steps, a bundle whose interlocks have passed takes at most three forwarding waits before its first issue cycle, because every candidate reaches the register file by then, and a split bundle leaves ID at most 2*NUM_UNITS cycles after its first issue cycle. Each later issue cycle issues at least one operation, except a cycle in which condition 4 blocks every remaining one, and the cycle after it is free of that block.
 

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second review worked six further cases through the revised plan. Every finding below was fixed in the plan before RTL was written. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second review worked six further cases through the revised plan. Every finding of these two rounds (DR and R2) was fixed in the plan before RTL was written. Once the RTL was complete, a router change proposed for the kernel target was reviewed in the same way and withdrawn (KR-1 to KR-5). KR-6 records the shifter placement that KR-4 traced the FFT miss to, which the default mix then changed. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +35,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - With unit 5's operand-A mux faulty, {st r1,[r2] on unit 4; ld r3,[r2] on unit 5} delays the load, which then reads the new word. A delayed lower-slot store to the same word as another store loses its order as well.
      - serious
      - Memory operations of a split keep bundle order, loads before stores and stores in slot order.
-     - ``router_split_memory_order`` at the four builds, both cases in both modes, passing
+     - ``router_split_memory_order`` at the four builds, both cases in both modes, with FALLBACK_CYCLES and CYCLES checked against the router rules and the cycle-count rule of :doc:`pipeline`, passing
    * - DR-6
      - An engine rotation through units 4 and 5 exchanges two stores to one word, so memory keeps the wrong value although the bundle is a permutation.
      - serious
@@ -65,7 +65,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A FIR loop that keeps every MAC busy splits every bundle after one MAC fault, and no rebinding can do better than +50%.
      - serious
      - The default mix has spare MAC units beyond what the kernels keep busy, and kernels are reported with the resource that bounds them (see R2-4).
-     - ``make perf`` (kernel table of the README), FIR with 32 taps and DCT within 15% for every fault, FIR with 16 taps (any MAC fault, +20.2%) and FFT (shifter of unit 0 or 2, +20.8%) over the limit
+     - ``make perf`` (kernel table of the README): FIR with 32 taps, FFT and DCT within 15% for every fault, FIR with 16 taps over the limit for every MAC fault (+20.2%, KR-5)
    * - DR-12
      - MISRs on the register write port miss the accumulate result and the saturation logic, and random operands take millions of cycles to saturate an accumulator.
      - serious
@@ -115,7 +115,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,671 and 6,604 cycles) and ``make boot-repair-cycles`` at eight cores (40,800 cycles), passing
+     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,701 and 6,655 cycles) and ``make boot-repair-cycles`` at eight cores (40,800 cycles), passing
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor
@@ -151,3 +151,33 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - The guard runs before the class check, and any core whose guard passed can be master, preferring self-repair done and then the lowest index. With no candidate the tasks are marked unassigned, boot ends and STATUS.ERROR reports it.
      - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), passing at default, minimal and hetero
+   * - KR-1
+     - Proposed change: the delayed operations of a split bundle issue with the next bundle when it leaves a capable unit idle and has no dependency on them. With the MACs of units 1 and 3 faulty, bundle A's products into r11 and r13 are delayed. r11 co-issues with bundle B and r13 issues after B, so A's older product overwrites B's add into r13.
+     - serious
+     - None in the design, because the change was withdrawn (KR-4). Had it stood, co-issue would have needed every pending delayed operation to fit.
+     - not applicable. In the design a bundle leaves ID only once every operation of it has issued, which ``make formal`` proves at two to four units (each operation issues once)
+   * - KR-2
+     - Under the same change, a next bundle that raises the illegal-bundle exception (a register number at or above NUM_REGS) has no issue cycle, so the delayed operation of the bundle before it is lost or issues with an excepting bundle.
+     - serious
+     - None in the design, because the change was withdrawn (KR-4).
+     - not applicable. ``isa_illegal`` at the four builds runs the exception path of the design as it stands
+   * - KR-3
+     - Under the same change, a bank-conflict hold freezes RR while the rule sends the delayed operation alone, so the delayed operation is dropped.
+     - serious
+     - None in the design, because the change was withdrawn (KR-4). The split must keep the rule that a hold freezes ID with the operations still pending.
+     - ``make formal``: the router proofs leave ``advance`` free, so a hold between issue cycles is among the proved cases (each operation issues once, at two to four units). No directed test holds the pipeline between the issue cycles of a split
+   * - KR-4
+     - The change saves no cycle for the kernels that miss. A delayed multiply that co-issues with the next bundle delivers its product a cycle late to a consumer scheduled at exact latency, and in a FIR every bundle accumulates into all four accumulators, so a delayed accumulate always has a dependent in the next bundle. The FFT misses for another reason (KR-6).
+     - serious
+     - The change was withdrawn. The FFT is repaired by moving the shifter (KR-6).
+     - ``make perf``, FFT under every shifter fault (KR-6), met
+   * - KR-5
+     - The 16-tap FIR cannot meet 15% by any per-bundle repair. Every bundle of its 16-bundle body holds four accumulates, and four read-out bundles hold a fifth MAC-class operation. With one MAC faulty, four healthy MAC units remain, so no read-out bundle has room for its fifth operation and each costs a cycle (+25% in the loop body).
+     - serious
+     - None possible without rewriting the kernel, which the kernel target does not allow. The kernel stays in the kernel table and in the known issues with this count.
+     - ``make perf``: FIR with 16 taps at +20.2% for every MAC fault, missed
+   * - KR-6
+     - With shifters on units 0, 2 and 5, the FFT with the shifter of unit 0 (or 2) faulty takes 180 cycles against 149 (+20.8%). Two bundles of its body hold two shifts, the only other shifter is on load-store unit 5, and the multi-cycle rule keeps unit 5 from writing a register in the cycle after its load, which the bundle before always holds.
+     - serious
+     - The default mix puts its shifters on units 0, 2 and 3, so no shifter sits on a load-store unit where the build has room elsewhere.
+     - ``make perf``: the FFT takes its fault-free 149 cycles under every single operator fault after engine repair, met

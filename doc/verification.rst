@@ -127,9 +127,9 @@ Images are random bundles of every class in their legal slots, with NOPs (some w
 
 The forwarding check models a fault-free core that runs the rewritten bundles in address order with the interlocks of :doc:`pipeline`, and derives from it each operand's candidates and paths. The issue cycle of a bundle comes from its interlocks as it was read, against the previous bundles as rewritten, so moves inside the bundle do not change it. At the first bundle of a loop body (three after a LOOP or LOOPR) the exhaustive search moves no register write onto a load-store unit, and at the third bundle every operand read needs the write-back paths of both load-store units, which are the engine's conservative rules there. The five bundles after an illegal bundle are checked without the forwarding rules and without the search, because the specification does not say how the engine times an illegal bundle. Runs with several faults report the engine's mark rate beside the exhaustive search's and do not fail on the difference.
 
-The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, two shifts after a bundle with two loads with the shifter of unit 0 faulty (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
+The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, shifts after a bundle with two loads in the alternating mix with the shifter of unit 1 faulty, so that the only free shifter is on a load-store unit (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
 
-With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,671 cycles at 6 units (``make unit-engine6-1``) and 6,604 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
+With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,701 cycles at 6 units (``make unit-engine6-1``) and 6,655 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
 
 Configurations
 --------------
@@ -163,7 +163,7 @@ CI runs the top-level suite at four builds across the tested range.
      - 3
      - 4
      - 32
-     - ``36'o3757_3353_3757``: cores 0 and 2 default, core 1 with a single multiplier on unit 1
+     - ``36'o3757_3353_3757``: cores 0 and 2 with shifters on units 0, 2 and 3, core 1 with a single multiplier on unit 1
 
 Tests
 -----
@@ -268,8 +268,12 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - DR-2
      - passes at default, maximal and hetero
    * - ``router_split_memory_order``
-     - {store, load} with the load's operand-A mux faulty, {load, store} with the load's mux faulty, two stores to one word with the lower store's data mux faulty, and two stores to one word with a faulty result path into the lower store, each in both modes
+     - {store, load} with the load's operand-A mux faulty, {load, store} with the load's mux faulty, two stores to one word with the lower store's data mux faulty, and two stores to one word with a faulty result path into the lower store, each in both modes. FALLBACK_CYCLES and CYCLES equal the figures of the router rules and the cycle-count rule of :doc:`pipeline`, computed in the test from the program
      - DR-5, DR-6
+     - passes at the four builds
+   * - ``router_split_mfsr``
+     - two MFSR of CYCLE in one bundle, the one in slot 0 delayed by a faulty ALU on unit 0 with every slot busy, in both modes: both return the count before the bundle's first issue cycle as the cycle-count rule gives it, and CYCLES matches the rule
+     -
      - passes at the four builds
    * - ``router_multi_cycle_split``
      - three MACs with the MACs of units 1 and 2 faulty (four MACs, three faulty, at 8 units), and the same bundle with one healthy MAC unit left, which takes three or four issue cycles; the last delayed MAC reads a register its own bundle rewrites
@@ -296,7 +300,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - DR-16
      - passes at the four builds
    * - ``router_empty_map``
-     - straight-line random programs, booted with REPAIR_CFG cleared, with no map written and with an empty map written in either mode: CYCLES equals BUNDLES, INTERLOCK and the hold counters plus one constant on every core and in every run, and the router counters stay zero
+     - straight-line random programs with word accesses to the data TCM, booted with REPAIR_CFG cleared, with no map written and with an empty map written in either mode: CYCLES, BUNDLES, INTERLOCK and HOLD_BANK of every core equal the figures of the cycle-count rule of :doc:`pipeline`, computed in the test from each program, and the router counters stay zero
      -
      - passes at the four builds
    * - ``router_unrepairable``
@@ -330,7 +334,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``kernel_perf`` (``kernel_fir_mac_fault``)
      - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair
      - DR-11, DR-20, R2-4
-     - outside ``make test``. met for FIR with 32 taps (worst +10.5%) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault) and for FFT (+20.8% for the shifters of units 0 and 2). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - outside ``make test``. met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - ``boot_single_multiplier``
      - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped with core 0's task. Hosts, REMAP, TASK_STATE, COORD and DEFECT as the model plans them, results as the fault-free model's
      - DR-8
@@ -557,10 +561,10 @@ Measured targets
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
      - ``make perf`` (table in ``build/perf/kernels.txt``)
-     - met for FIR with 32 taps (worst +10.5%) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault) and for FFT (+20.8% for the shifters of units 0 and 2). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
-     - 6,671 cycles at 6 units and 6,604 at 8 units, with one multiplier fault and a bus latency of 5 cycles
+     - 6,701 cycles at 6 units and 6,655 at 8 units, with one multiplier fault and a bus latency of 5 cycles
    * - zero added cycles with an empty fault map
      - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written

@@ -90,7 +90,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| top-level runs passing (directed, review, router, kernel, repair, interrupt, debug and OpenOCD tests, three random and four random-fault seeds, at up to four builds) | 224 of 224 | all | `make test` |
+| top-level runs passing (directed, review, router, kernel, repair, interrupt, debug and OpenOCD tests, three random and four random-fault seeds, at up to four builds) | 224 of 224 in the last full run. `router_split_mfsr`, added since at the four builds, passes at each | all | `make test` |
 | unit testbench runs passing | 27 of 27 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI), fresh clone | 34 minutes | ten minutes | `.ci/run` |
 | mutants (56 one-line faults, 50 of them in units in CI) | in CI: 43 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M62 proved, M20 proved on the fetch stage before its interrupt changes, M25 and M61 without a verdict (proof time-out) | every row killed or proved, at most two waived | `make mutants` |
@@ -99,7 +99,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
 | line and branch coverage of `rtl/`, minimal build, 42 runs under Verilator | lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion | 90% each | `make coverage COV_CONFIGS=minimal` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
-| engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
+| engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,701 at six, 6,655 at eight) | under 16,000 at six units | `make unit-engine` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps, 94,180 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +287, IF2 +339, ID +399, ID boundary registers +380, RR +1062, EX1 +208, EX2 +254, load-store unit +403 ps | no negative slack | `make synth-core` |
@@ -115,24 +115,24 @@ Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cy
 |---|---|---|---|---|---|
 | FIR, 16 taps, 64 outputs | 16 bundles, 84 of 96, accumulators | 297 | 357 (+20.2%, any MAC) | 553 (+86.2%, MAC of units 0 to 3) | missed for the five MAC faults |
 | FIR, 32 taps, 64 outputs | 32 bundles, 156 of 192, accumulators | 573 | 633 (+10.5%, any MAC) | 1,085 (+89.4%, MAC of units 0 to 3) | met |
-| FFT, 32 radix-2 butterflies | 8 bundles, 42 of 48, load-store units | 149 | 180 (+20.8%, shifter of unit 0 or 2) | 214 (+43.6%, ALU of unit 1) | missed for two shifter faults |
+| FFT, 32 radix-2 butterflies | 8 bundles, 42 of 48, load-store units | 149 | 149 (no fault adds a cycle) | 214 (+43.6%, ALU of unit 1) | met |
 | 2-D DCT, four 8x8 blocks | 22 bundles, 126 of 132, issue slots (twice) | 760 | 825 (+8.6%, ALU of unit 5) | 1,400 (+84.2%, MAC of unit 0 or 1) | met |
 
-Both misses come from bundles that no permutation can place, whatever the placement of the bundle before them, so the engine marks them and the router issues each in two cycles. In the 16-tap FIR, four read-out bundles of the 16-bundle body hold five MAC-class operations, one more than the four healthy MAC units can take. In the FFT, two bundles of the 8-bundle body hold two shifts. With the shifter of unit 0 or 2 faulty, the second shift can only go to unit 5, which the multi-cycle rule keeps from writing a register in the cycle after a load, and the bundle before holds two loads, so one of them is always on unit 5. The 32-tap FIR has the same four split bundles in a body twice as long.
+The schedules are at their fault-free optimum on the default mix. None of their bounds depends on where the shifters sit, and the only shifts, in the FFT, are on units 0 and 2. With the shifter of unit 0 or 2 faulty, the engine rotates each two-shift bundle of the FFT through the shifter of unit 3. A shifter on a load-store unit could not serve as that twin, because the multi-cycle rule blocks it after the loads of the bundle before (`doc/design_review.rst`, KR-6).
+
+The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four accumulates, and four read-out bundles hold a fifth MAC-class operation (68 MAC-class operations in 16 bundles). With one MAC faulty, four healthy MAC units remain, so no permutation places a read-out bundle. The engine marks it and the router issues it in two cycles, which adds four cycles to a 16-cycle body: +25% in the loop body by this count, +20.2% measured on the whole program. The 32-tap FIR has the same four split bundles in a body twice as long.
 
 ## Known issues
 
 | item | reason |
 |---|---|
 | self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
-| kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
+| kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) against the 15% target (`make perf`). Its four read-out bundles hold five MAC-class operations and every bundle of its body at least four, so with one MAC faulty no read-out bundle has room for its fifth operation and each costs a cycle, +25% in the loop body by this count. No rebinding that keeps every bundle a permutation of its input can do better, and the kernel is not rewritten for a fault case |
 | mutants of the front end and the self-test | out of CI in this state. M62 is proved equivalent on the core, but the proof of M61 (forward selects of test-mode packets that no observation depends on) on the core did not finish within 1,800 s, because its differences stay hidden only while no load is in flight, so the load-store unit must stay in the proof. The proof of M25 on the front end with the program TCM's memory cut out did not finish within 1,800 s either. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
-| delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
 | testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` and `smoke` pass, but its full set of coverage runs has not been made. `make test-verilator` still builds at Verilator's -Os |
 | line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet. `make coverage` is not part of `make ci`, because it misses the target and would take about as long again as the rest of CI |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
-| router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
 | place and route, equivalence checking, gate-level simulation | not run yet |

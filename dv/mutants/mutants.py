@@ -3,21 +3,28 @@
 
 draw: picks lines with shuf (fixed random source) across the units, half of
 them in control logic, applies one operator from a fixed list, and appends
-the rows to mutants.tsv. Existing rows are never rewritten.
+the rows to mutants.tsv. Existing rows are never rewritten. --files limits the
+draw to named files, and --since REV to the lines of those files changed since
+REV. A new row's test is the first catching test of its unit.
 
 run: applies each selected row to a copy of the repository under the build
-folder and runs the row's test there, several rows at once. The test stops at
-its first failing run. A row is killed when that run fails for any reason but
-a build error (SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock
-time-out; the cycle watchdog of the testbench is a kill. Rows listed in
-proofs.tsv are checked by a sequential equivalence proof instead of their test,
-and with --recorded-proofs a proof recorded on the same RTL is not run again.
-The outcome goes into the note column, ahead of any "; waived ..." text.
+folder and runs the row's test there, one make target, several rows at once.
+A row is killed when the run fails for any reason but a build error
+(SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock time-out; the cycle
+watchdog of the testbench is a kill. Rows listed in proofs.tsv are checked by a
+sequential equivalence proof instead of their test, and with --recorded-proofs
+a proof recorded under the same key is not run again. The outcome goes into
+the note column, ahead of any "; waived ..." text.
+
+pick: runs a row against the catching tests of its unit in order, cheapest
+first, and keeps the first test that kills it in the row.
 """
 
 import argparse
 import csv
+import fcntl
 import hashlib
+import inspect
 import json
 import os
 import re
@@ -63,14 +70,37 @@ SKIP = re.compile(r"^\s*(//|`|input|output|parameter|localparam|module|endmodule
 
 
 def units():
-    """Unit name -> (file globs, catching test) from units.tsv."""
+    """Unit name -> (file globs, catching tests cheapest first, in CI) from units.tsv."""
     table = {}
     with open(Path(__file__).resolve().parent / "units.tsv") as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if not row or row[0].startswith("#"):
                 continue
-            table[row[0]] = (row[1].split(), row[2], row[3] == "yes")
+            table[row[0]] = (row[1].split(), row[2].split(), row[3] == "yes")
     return table
+
+
+def unit_files(globs):
+    return sorted({str(path.relative_to(ROOT)) for pattern in globs for path in ROOT.glob(pattern)})
+
+
+def unit_of(name):
+    """The unit whose files hold name."""
+    found = [unit for unit, (globs, _, _) in units().items() if name in unit_files(globs)]
+    if len(found) != 1:
+        raise SystemExit(f"{name} is in {len(found)} units of units.tsv, it must be in exactly one")
+    return found[0]
+
+
+def changed_lines(name, since):
+    """Line numbers of name that were added or changed since the revision since."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", name], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + length))
+    return lines
 
 
 def read_table():
@@ -89,6 +119,16 @@ def write_table(rows):
             writer.writerow(row)
 
 
+def update_row(changed):
+    """Writes one row into the table as it is on disk now, so that separate processes can each keep theirs."""
+    lock_path = ROOT / "build" / "mutants" / "table.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        rows = read_table()
+        write_table([changed if row["id"] == changed["id"] else row for row in rows])
+
+
 def shuf(items, seed):
     """Shuffle with coreutils shuf and a fixed random source."""
     source = ROOT / "build" / "mutants" / f"random_{seed}"
@@ -99,10 +139,13 @@ def shuf(items, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def candidates(files):
+def candidates(files, since=None):
     found = []
     for name in files:
+        chosen = changed_lines(name, since) if since else None
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if chosen is not None and number not in chosen:
+                continue
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
                 continue
@@ -126,15 +169,18 @@ def mutate(text, seed):
     return new + ("//" + comment if comment else "")
 
 
-def draw(count, seed, only=None):
+def draw(count, seed, only=None, names=None, since=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     table = {unit: entry for unit, entry in units().items() if not only or unit in only}
+    if names:
+        for name in names:
+            unit_of(name)
     per_kind = {"control": count // 2, "data": count - count // 2}
     pool = {"control": [], "data": []}
     for unit, (globs, test, _) in table.items():
-        files = sorted({str(path.relative_to(ROOT)) for pattern in globs for path in ROOT.glob(pattern)})
-        for place in candidates(files):
+        files = [name for name in unit_files(globs) if not names or name in names]
+        for place in candidates(files, since):
             name, number = place.rsplit(":", 1)
             line = (ROOT / name).read_text().splitlines()[int(number) - 1]
             kind = "control" if CONTROL_WORDS.search(line.split("//")[0].strip()) else "data"
@@ -153,11 +199,14 @@ def draw(count, seed, only=None):
             if new is None or new == old:
                 continue
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": name, "line": number,
-                         "old": old.strip(), "new": new.strip(), "test": table[unit][1], "note": ""})
+                         "old": old.strip(), "new": new.strip(), "test": table[unit][1][0], "note": ""})
             taken.add((name, number))
             per_kind[kind] -= 1
             next_id += 1
     write_table(rows)
+    short = [kind for kind in per_kind if per_kind[kind]]
+    if short:
+        print(f"too few candidate lines for {' and '.join(short)} rows")
     print(f"{len(rows)} rows in {TABLE.name}")
 
 
@@ -239,7 +288,7 @@ MACRO = re.compile(r"`(\w+)")
 
 
 def rtl_digest(top=None, cut=()):
-    """Short hash of the RTL sources below top, without the cut modules: the part a proof depends on.
+    """Hash of the RTL sources below top, without the cut modules: the part a proof depends on.
     Without a top, every RTL source counts."""
     files = {}
     for path in sorted(ROOT.glob("rtl/*/*.v")):
@@ -280,6 +329,24 @@ def rtl_digest(top=None, cut=()):
         queue.extend(MACRO.findall(definitions[name].split(None, 2)[-1]))
     for name in sorted(used):
         digest.update(definitions[name].encode())
+    return digest.hexdigest()
+
+
+def tool_version():
+    result = subprocess.run(["yosys", "-V"], capture_output=True, text=True)
+    if result.returncode:
+        raise SystemExit("yosys -V failed, so a proof key cannot be made")
+    return result.stdout.strip()
+
+
+def proof_key(row, top, parameters, cut):
+    """Short key of a proof: the mutated line, the proof's settings, the RTL below its top, the code
+    that builds and runs the proof, and the prover's version. A recorded verdict holds only under it."""
+    digest = hashlib.sha256()
+    for part in ([row["file"], row["line"], row["old"], row["new"], top] + list(parameters) + ["|"] + list(cut) +
+                 [rtl_digest(top, cut), inspect.getsource(design_script), inspect.getsource(prove),
+                  tool_version()]):
+        digest.update(part.encode() + b"\0")
     return digest.hexdigest()[:12]
 
 
@@ -295,7 +362,7 @@ def design_script(tree, top, parameters, cut, name):
     return script + f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
 
 
-def prove(workdir, top, parameters, cut, timeout):
+def prove(row, workdir, top, parameters, cut, timeout):
     """Sequential equivalence of the original and the mutated module, from reset.
 
     Both copies are flattened into one miter whose inputs are shared. The wrapper holds rst_n low
@@ -304,7 +371,7 @@ def prove(workdir, top, parameters, cut, timeout):
     """
     folder = workdir / "proof"
     folder.mkdir()
-    digest = rtl_digest(top, cut)
+    key = proof_key(row, top, parameters, cut)
     script = (design_script(ROOT, top, parameters, cut, "gold") +
               design_script(workdir, top, parameters, cut, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
@@ -336,31 +403,24 @@ def prove(workdir, top, parameters, cut, timeout):
     setting = f" without {' '.join(cut)}" if cut else ""
     setting += f" ({', '.join(parameters)})" if parameters else ""
     if verdict == "PASS":
-        return f"equivalent: proven from reset on {top}{setting}, rtl {digest}"
+        return f"equivalent: proven from reset on {top}{setting}, key {key}"
     if verdict == "FAIL":
         return f"not equivalent: the proof on {top}{setting} found a difference"
     return f"no verdict: proof on {top}{setting} ended {verdict}"
 
 
-def attempt(row, timeout, pattern, proof):
-    """Outcome of one row, as written into its note."""
-    workdir = ROOT / "build" / "mutants" / row["id"]
-    if not apply(row, workdir):
-        return "line gone, not run"
-    if proof:
-        return prove(workdir, *proof, timeout)
-
-    # make stops at the first failing run; the per-run limit of make is kept above the row's own
-    # limit, so that a time-out is always seen here and never taken for a failing run
-    # the runs of the row load one compiled model of the mutated tree, removed afterwards for its size
-    models = workdir / "build" / "models"
-    command = ["make", "-s", "BUILD=build", f"DV_MODELS={models}", f"DV_TIMEOUT={timeout + 300}", row["test"]]
+def run_test(workdir, test, timeout, pattern):
+    """Outcome of one test in a mutated copy."""
+    # the per-run limit of make is kept above the row's own limit, so that a time-out is always seen
+    # here and never taken for a failing run; the runs of one copy share its compiled models
+    build = workdir / "build"
+    for result in build.rglob("*.result"):
+        result.unlink()
+    command = ["make", "-s", "BUILD=build", f"DV_MODELS={build / 'models'}", f"DV_TIMEOUT={timeout + 300}", test]
     returncode = limited(command, workdir, workdir / "mutant.log", timeout)
-    shutil.rmtree(models, ignore_errors=True)
     if returncode is None:
         return f"time-out after {timeout} s, not a kill"
 
-    build = workdir / "build"
     failed = [path for path in sorted(build.rglob("*.result")) if path.read_text().strip() != "pass"]
     if returncode == 0:
         return "survived" if not failed else "no verdict: make passed with a failing run"
@@ -371,6 +431,59 @@ def attempt(row, timeout, pattern, proof):
     return f"killed by {run_name(failed[0], build)}"
 
 
+def attempt(row, timeout, pattern, proof):
+    """Outcome of one row, as written into its note."""
+    workdir = ROOT / "build" / "mutants" / row["id"]
+    if not apply(row, workdir):
+        return "line gone, not run"
+    if proof:
+        return prove(row, workdir, *proof, timeout)
+    outcome = run_test(workdir, row["test"], timeout, pattern)
+    # the compiled models are removed for their size
+    shutil.rmtree(workdir / "build" / "models", ignore_errors=True)
+    return outcome
+
+
+def pick(selected, tests, timeout):
+    """Runs each row against candidate tests, cheapest first, and keeps the first that kills it."""
+    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
+    if not pattern:
+        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
+        return 2
+    rows = read_table()
+    table = units()
+    proven = proofs()
+    status = 0
+    for row in [row for row in rows if row["id"] in selected]:
+        if row["id"] in proven:
+            print(f"{row['id']}: checked by a proof, not picked")
+            continue
+        order = tests or table[row["unit"]][1]
+        workdir = ROOT / "build" / "mutants" / row["id"]
+        if not apply(row, workdir):
+            print(f"{row['id']}: line gone, not run")
+            status = 1
+            continue
+        outcome = "survived"
+        for test in order:
+            result = run_test(workdir, test, timeout, pattern)
+            print(f"{row['id']} {test}: {result}", flush=True)
+            if result.startswith("killed"):
+                outcome = result
+                row["test"] = test
+                break
+            if not result.startswith(("survived", "no verdict: make failed before any run")):
+                outcome = result
+        shutil.rmtree(workdir / "build" / "models", ignore_errors=True)
+        reason = waiver(row["note"])
+        row["note"] = outcome + (f"; {reason}" if reason else "")
+        update_row(row)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['test']}: {row['note']}", flush=True)
+        if not outcome.startswith("killed"):
+            status = 1
+    return status
+
+
 def waiver(note):
     """A waiver written after the outcome, kept across runs."""
     reason = note.partition("; ")[2]
@@ -378,17 +491,17 @@ def waiver(note):
 
 
 def recorded(row, proven):
-    """The recorded verdict of a proved row when it still holds for the RTL below its proof's top."""
+    """The recorded verdict of a proved row when its key still matches."""
     if row["id"] not in proven or not row["note"].startswith("equivalent"):
         return None
-    top, _, cut = proven[row["id"]]
-    return row["note"] if row["note"].endswith(f"rtl {rtl_digest(top, cut)}") else None
+    outcome = row["note"].partition("; ")[0]
+    return outcome if outcome.endswith(f", key {proof_key(row, *proven[row['id']])}") else None
 
 
 def outcome_of(row, timeout, pattern, proven, recorded_proofs):
     """Outcome of one row and whether it was taken over from the table."""
     if recorded_proofs:
-        # proofs take minutes each, so a quick run keeps a verdict recorded on the same RTL
+        # proofs take minutes each, so a quick run keeps a verdict recorded under the same key
         note = recorded(row, proven)
         if note:
             return note.partition("; ")[0], True
@@ -513,6 +626,8 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--units", nargs="*", help="draw only in these units, for units added later")
+    draw_parser.add_argument("--files", nargs="*", help="draw only in these files")
+    draw_parser.add_argument("--since", help="draw only lines changed since this revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
@@ -523,6 +638,10 @@ def main():
     list_parser = sub.add_parser("list", help="ids of the rows of the units in CI, or of every row")
     list_parser.add_argument("--all", action="store_true")
     list_parser.add_argument("--long", action="store_true", help="only the rows that are expected to run long")
+    pick_parser = sub.add_parser("pick", help="first test of the list, or of the unit, that kills each row")
+    pick_parser.add_argument("ids", nargs="+")
+    pick_parser.add_argument("--tests", nargs="*", help="candidate tests in order, instead of the unit's")
+    pick_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     one_parser = sub.add_parser("one", help="one row, its outcome into OUTCOMES/ID.outcome")
     one_parser.add_argument("id")
     one_parser.add_argument("--outcomes", required=True)
@@ -534,18 +653,22 @@ def main():
     record_parser.add_argument("--all", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed, args.units)
+        if args.since and not args.files:
+            parser.error("--since needs --files")
+        draw(args.count, args.seed, args.units, args.files, args.since)
         return 0
     if args.command == "list":
         chosen = selection(read_table(), [], args.all)
         proven = proofs()
-        # rows that run their whole catching test or a new proof take longest
-        long = [row for row in chosen if row["note"].startswith("survived") or
-                (row["id"] in proven and not recorded(row, proven))]
+        # proofs that must run again and tests at the larger builds take longest
+        long = [row for row in chosen if (row["id"] in proven and not recorded(row, proven)) or
+                (row["id"] not in proven and row["test"].endswith(("-default", "-maximal")))]
         print(" ".join(row["id"] for row in (long if args.long else long + [row for row in chosen if row not in long])))
         return 0
     if args.command == "one":
         return run_one(args.id, args.timeout, args.outcomes, args.recorded_proofs)
+    if args.command == "pick":
+        return pick(args.ids, args.tests, args.timeout)
     if args.command == "record":
         return record(args.ids, args.all, args.outcomes)
     return run(args.ids, args.timeout, args.all, args.jobs, args.recorded_proofs)

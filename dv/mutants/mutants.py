@@ -21,6 +21,7 @@ first, and keeps the first test that kills it in the row.
 """
 
 import argparse
+import contextlib
 import csv
 import fcntl
 import hashlib
@@ -119,12 +120,19 @@ def write_table(rows):
             writer.writerow(row)
 
 
-def update_row(changed):
-    """Writes one row into the table as it is on disk now, so that separate processes can each keep theirs."""
-    lock_path = ROOT / "build" / "mutants" / "table.lock"
-    lock_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(lock_path, "w") as lock:
+@contextlib.contextmanager
+def table_lock():
+    """Held while a process reads, changes and writes the table, so that processes keep each other's rows."""
+    path = ROOT / "build" / "mutants" / "table.lock"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        yield
+
+
+def update_row(changed):
+    """Writes one row into the table as it is on disk now."""
+    with table_lock():
         rows = read_table()
         write_table([changed if row["id"] == changed["id"] else row for row in rows])
 
@@ -170,6 +178,11 @@ def mutate(text, seed):
 
 
 def draw(count, seed, only=None, names=None, since=None):
+    with table_lock():
+        draw_rows(count, seed, only, names, since)
+
+
+def draw_rows(count, seed, only, names, since):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     table = {unit: entry for unit, entry in units().items() if not only or unit in only}

@@ -488,6 +488,9 @@ def pick(selected, tests, timeout):
             if not result.startswith(("survived", "no verdict: make failed before any run")):
                 outcome = result
         shutil.rmtree(workdir / "build" / "models", ignore_errors=True)
+        if not outcome.startswith("killed"):
+            # a row that no candidate kills keeps the cheapest one, until a new test is written for it
+            row["test"] = order[0]
         reason = waiver(row["note"])
         row["note"] = outcome + (f"; {reason}" if reason else "")
         update_row(row)
@@ -533,7 +536,9 @@ def summary(rows, chosen, outcomes):
     for row, outcome in zip(chosen, outcomes):
         reason = waiver(row["note"])
         row["note"] = outcome + (f"; {reason}" if reason else "")
-    write_table(rows)
+    with table_lock():
+        changed = {row["id"]: row for row in chosen}
+        write_table([changed.get(row["id"], row) for row in read_table()])
     killed = sum(outcome.startswith("killed") for outcome in outcomes)
     equivalent = sum(outcome.startswith("equivalent") for outcome in outcomes)
     survived = [row for row, outcome in zip(chosen, outcomes) if outcome == "survived"]
@@ -581,7 +586,7 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
                 print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
             else:
                 row["note"] = outcome + (f"; {reason}" if reason else "")
-                write_table(rows)
+                update_row(row)
                 print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['note']}", flush=True)
         return outcome
 

@@ -17,9 +17,12 @@ mutants-proofs:
 # the rows of the units marked in units.tsv: one make target a row, so that they share make's job
 # slots with the other runs, and then one step that writes the table
 MUTANT_OUTCOMES := $(or $(BUILD),build)/mutants/outcomes
+# the lists are read only for the targets that need them, because working out the proof keys takes a while
+ifneq ($(filter ci mutants-ci,$(MAKECMDGOALS)),)
 MUTANT_CI_ROWS := $(shell python3 dv/mutants/mutants.py list)
 # proofs that must run again and tests at the larger builds
 MUTANT_CI_LONG := $(foreach row,$(shell python3 dv/mutants/mutants.py list --long),$(MUTANT_OUTCOMES)/$(row).outcome)
+endif
 
 $(MUTANT_OUTCOMES)/%.outcome: dv-force
 	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \

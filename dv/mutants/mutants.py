@@ -314,7 +314,7 @@ def rtl_digest(top=None, cut=()):
         reached, queue = set(), [top]
         while queue:
             name = queue.pop()
-            if name in reached or name not in files or any(part in name for part in cut):
+            if name in reached or name not in files or name in cut:
                 continue
             reached.add(name)
             queue.extend(files[name][1])
@@ -368,10 +368,11 @@ def design_script(tree, top, parameters, cut, name):
     chparams = " ".join(f"-chparam {pair.replace('=', ' ')}" for pair in parameters)
     script = f"read_verilog -sv -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\nproc\n"
     if cut:
-        # instances of the cut modules are removed, and their ports become ports of the top
-        modules = " ".join(f"*{module}*" for module in cut)
-        script += (f"setattr -mod -set keep_hierarchy 1 {modules}\nflatten\n"
-                   f"expose -evert " + " ".join(f"{top}/t:*{module}*" for module in cut) + "\n")
+        # instances of the cut modules are removed, and their ports become ports of the top; a name
+        # matches the module and its parameterized copies, never a module whose name only starts with it
+        names = [pattern.format(module) for module in cut for pattern in ("{}", "$paramod$*\\{}", "$paramod\\{}\\*")]
+        script += (f"setattr -mod -set keep_hierarchy 1 {' '.join(names)}\nflatten\n"
+                   f"expose -evert " + " ".join(f"{top}/t:{name}" for name in names) + "\n")
     return script + f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
 
 
@@ -531,8 +532,20 @@ def selection(rows, selected, run_all):
     return [row for row in rows if run_all or table.get(row["unit"], (None, None, False))[2]]
 
 
+def known_open():
+    """Rows listed as mutant-ID in the known-failures file, with their reasons."""
+    listed = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    for line in path.read_text().splitlines() if path.exists() else []:
+        name, _, reason = line.partition(" ")
+        if name.startswith("mutant-M"):
+            listed[name[len("mutant-"):]] = reason.strip()
+    return listed
+
+
 def summary(rows, chosen, outcomes):
-    """Writes the outcomes into the table, prints the counts and returns the exit code."""
+    """Writes the outcomes into the table, prints the counts and returns the exit code.
+    A row left open fails, unless the known-failures file lists it."""
     for row, outcome in zip(chosen, outcomes):
         reason = waiver(row["note"])
         row["note"] = outcome + (f"; {reason}" if reason else "")
@@ -544,12 +557,22 @@ def summary(rows, chosen, outcomes):
     survived = [row for row, outcome in zip(chosen, outcomes) if outcome == "survived"]
     waived = sum(bool(waiver(row["note"])) for row in survived)
     other = len(chosen) - killed - equivalent - len(survived)
+    listed = known_open()
+    unexpected = 0
     for row, outcome in zip(chosen, outcomes):
-        if not (outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))):
+        closed = outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))
+        if closed and row["id"] in listed:
+            print(f"LISTED ROW CLOSED {row['id']}: {outcome} (listed: {listed[row['id']]})")
+        elif not closed and row["id"] in listed:
+            print(f"KNOWN OPEN {row['id']} {row['file']}:{row['line']}: {outcome}; {listed[row['id']]}")
+        elif not closed:
+            unexpected += 1
             print(f"open: {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
+    known = sum(1 for row, outcome in zip(chosen, outcomes) if row["id"] in listed and not (
+        outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))))
     print(f"mutants: {len(chosen)} rows, {killed} killed, {equivalent} proven equivalent, "
-          f"{len(survived)} survived ({waived} waived), {other} without a verdict")
-    return 0 if killed + equivalent + waived == len(chosen) else 1
+          f"{len(survived)} survived ({waived} waived), {other} without a verdict, {known} open rows listed as known")
+    return 0 if unexpected == 0 else 1
 
 
 def checked_waivers(rows):
@@ -678,8 +701,9 @@ def main():
     if args.command == "list":
         chosen = selection(read_table(), [], args.all)
         proven = proofs()
-        # proofs that must run again and tests at the larger builds take longest
-        long = [row for row in chosen if (row["id"] in proven and not recorded(row, proven)) or
+        # proofs that must run again and tests at the larger builds take longest; the keys are only
+        # worked out for --long, because make reads the plain list on every call
+        long = [row for row in chosen if (row["id"] in proven and (not args.long or not recorded(row, proven))) or
                 (row["id"] not in proven and row["test"].endswith(("-default", "-maximal")))]
         print(" ".join(row["id"] for row in (long if args.long else long + [row for row in chosen if row not in long])))
         return 0

@@ -34,6 +34,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -263,34 +264,53 @@ def descendants(pid):
     return found
 
 
-def limited(command, folder, log_path, timeout):
-    """Exit code of a command run with a wall-clock limit, or None when the limit ended it."""
+# a mutant that fires an assertion in every cycle can write a log faster than a disk takes it
+LOG_LIMIT = 1 << 30
+LOG_LIMIT_HIT = "log limit"
+
+
+def largest_log(folder):
+    sizes = [path.stat().st_size for path in folder.rglob("*.log") if path.is_file()]
+    return max(sizes, default=0)
+
+
+def limited(command, folder, log_path, timeout, watched=None):
+    """Exit code of a command run with a wall-clock limit, None when the limit ended it, or
+    LOG_LIMIT_HIT when a log below watched grew past LOG_LIMIT."""
     # the make in the copy runs serially and without -k, whatever the calling make was given
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=environment)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # the simulator's time limit and the prover start their own process groups
-            for pid in [process.pid] + descendants(process.pid):
-                try:
-                    os.kill(pid, signal.SIGKILL)
-                except ProcessLookupError:
-                    pass
-            process.wait()
-            return None
+        deadline = time.monotonic() + timeout
+        outcome = None
+        while True:
+            try:
+                return process.wait(timeout=min(5, max(0.1, deadline - time.monotonic())))
+            except subprocess.TimeoutExpired:
+                if watched is not None and largest_log(watched) > LOG_LIMIT:
+                    outcome = LOG_LIMIT_HIT
+                    break
+                if time.monotonic() >= deadline:
+                    break
+        # the simulator's time limit and the prover start their own process groups
+        for pid in [process.pid] + descendants(process.pid):
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        process.wait()
+        return outcome
 
 
 def proofs():
-    """Row id -> (top module, parameters, modules cut out) for rows checked by a proof."""
+    """Row id -> (top module, parameters, modules cut out, options) for rows checked by a proof."""
     table = {}
     with open(Path(__file__).resolve().parent / "proofs.tsv") as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if row and not row[0].startswith("#"):
-                row += ["", ""]
-                table[row[0]] = (row[1], row[2].split(), row[3].split())
+                row += ["", "", ""]
+                table[row[0]] = (row[1], row[2].split(), row[3].split(), row[4].split())
     return table
 
 
@@ -352,11 +372,12 @@ def tool_version():
     return result.stdout.strip()
 
 
-def proof_key(row, top, parameters, cut):
+def proof_key(row, top, parameters, cut, options):
     """Short key of a proof: the mutated line, the proof's settings, the RTL below its top, the code
     that builds and runs the proof, and the prover's version. A recorded verdict holds only under it."""
     digest = hashlib.sha256()
     for part in ([row["file"], row["line"], row["old"], row["new"], top] + list(parameters) + ["|"] + list(cut) +
+                 ["|"] + list(options) +
                  [rtl_digest(top, cut), inspect.getsource(design_script), inspect.getsource(prove),
                   tool_version()]):
         digest.update(part.encode() + b"\0")
@@ -376,7 +397,7 @@ def design_script(tree, top, parameters, cut, name):
     return script + f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
 
 
-def prove(row, workdir, top, parameters, cut, timeout):
+def prove(row, workdir, top, parameters, cut, options, timeout):
     """Sequential equivalence of the original and the mutated module, from reset.
 
     Both copies are flattened into one miter whose inputs are shared. The wrapper holds rst_n low
@@ -385,7 +406,7 @@ def prove(row, workdir, top, parameters, cut, timeout):
     """
     folder = workdir / "proof"
     folder.mkdir()
-    key = proof_key(row, top, parameters, cut)
+    key = proof_key(row, top, parameters, cut, options)
     script = (design_script(ROOT, top, parameters, cut, "gold") +
               design_script(workdir, top, parameters, cut, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
@@ -408,14 +429,15 @@ def prove(row, workdir, top, parameters, cut, timeout):
     wrapper += ["      .trigger()", "  );", "endmodule", ""]
     (folder / "proof.sv").write_text("\n".join(wrapper))
     (folder / "proof.sby").write_text(
-        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
+        "[options]\nmode prove\n" + ("multiclock on\n" if "multiclock" in options else "") +
+        "\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
         "read_verilog -formal proof.sv\nprep -top proof\n\n[files]\nmiter.il\nproof.sv\n")
     if limited(["sby", "-f", "proof.sby"], folder, folder / "sby.log", timeout) is None:
         return f"no verdict: proof time-out after {timeout} s"
     status = folder / "proof" / "status"
     verdict = status.read_text().split()[0] if status.exists() else "ERROR"
     setting = f" without {' '.join(cut)}" if cut else ""
-    setting += f" ({', '.join(parameters)})" if parameters else ""
+    setting += f" ({', '.join(list(parameters) + list(options))})" if parameters or options else ""
     if verdict == "PASS":
         return f"equivalent: proven from reset on {top}{setting}, key {key}"
     if verdict == "FAIL":
@@ -431,9 +453,14 @@ def run_test(workdir, test, timeout, pattern):
     for result in build.rglob("*.result"):
         result.unlink()
     command = ["make", "-s", "BUILD=build", f"DV_MODELS={build / 'models'}", f"DV_TIMEOUT={timeout + 300}", test]
-    returncode = limited(command, workdir, workdir / "mutant.log", timeout)
+    returncode = limited(command, workdir, workdir / "mutant.log", timeout, build)
     if returncode is None:
         return f"time-out after {timeout} s, not a kill"
+    if returncode == LOG_LIMIT_HIT:
+        for path in build.rglob("*.log"):
+            if path.stat().st_size > LOG_LIMIT:
+                path.unlink()
+        return f"no verdict: a log passed {LOG_LIMIT >> 30} GiB and the run was stopped"
 
     failed = [path for path in sorted(build.rglob("*.result")) if path.read_text().strip() != "pass"]
     if returncode == 0:

@@ -384,10 +384,11 @@ def proof_key(row, top, parameters, cut, options):
     return digest.hexdigest()[:12]
 
 
-def design_script(tree, top, parameters, cut, name):
+def design_script(tree, top, parameters, cut, options, name):
     files = " ".join(str(path) for path in sorted(tree.glob("rtl/*/*.v")))
     chparams = " ".join(f"-chparam {pair.replace('=', ' ')}" for pair in parameters)
-    script = f"read_verilog -sv -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\nproc\n"
+    defines = "".join(f" -D{option[len('define='):]}" for option in options if option.startswith("define="))
+    script = f"read_verilog -sv{defines} -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\nproc\n"
     if cut:
         # instances of the cut modules are removed, and their ports become ports of the top; a name
         # matches the module and its parameterized copies, never a module whose name only starts with it
@@ -407,8 +408,8 @@ def prove(row, workdir, top, parameters, cut, options, timeout):
     folder = workdir / "proof"
     folder.mkdir()
     key = proof_key(row, top, parameters, cut, options)
-    script = (design_script(ROOT, top, parameters, cut, "gold") +
-              design_script(workdir, top, parameters, cut, "gate") +
+    script = (design_script(ROOT, top, parameters, cut, options, "gold") +
+              design_script(workdir, top, parameters, cut, options, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
               "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
               "setundef -undriven -zero\nsetundef -init -zero\nwrite_rtlil miter.il\nwrite_json miter.json\n")
@@ -416,15 +417,17 @@ def prove(row, workdir, top, parameters, cut, options, timeout):
     if subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=folder, capture_output=True).returncode:
         return "no verdict: the miter did not build"
     ports = json.loads((folder / "miter.json").read_text())["modules"]["miter"]["ports"]
-    if "in_rst_n" not in ports:
-        return f"no verdict: {top} has no rst_n"
+    if "in_clk" not in ports:
+        return f"no verdict: {top} has no clk"
+    # a top without rst_n starts from its zero initial state alone
+    reset = "in_rst_n" in ports
     inputs = [(name, len(port["bits"])) for name, port in ports.items()
               if port["direction"] == "input" and name not in ("in_clk", "in_rst_n")]
-    wrapper = ["module proof (", "    input wire clk,", "    input wire in_rst_n"]
+    wrapper = ["module proof (", "    input wire clk"] + (["    , input wire in_rst_n"] if reset else [])
     # escaped names, because ports of cut instances carry dots and brackets
     wrapper += [f"    , input wire [{width - 1}:0] \\{name} " for name, width in inputs]
     wrapper += [");", "  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;", "  miter u_miter (",
-                "      .in_clk(clk),", "      .in_rst_n(in_rst_n && !first),"]
+                "      .in_clk(clk),"] + (["      .in_rst_n(in_rst_n && !first),"] if reset else [])
     wrapper += [f"      .\\{name} (\\{name} )," for name, _ in inputs]
     wrapper += ["      .trigger()", "  );", "endmodule", ""]
     (folder / "proof.sv").write_text("\n".join(wrapper))
@@ -439,7 +442,8 @@ def prove(row, workdir, top, parameters, cut, options, timeout):
     setting = f" without {' '.join(cut)}" if cut else ""
     setting += f" ({', '.join(list(parameters) + list(options))})" if parameters or options else ""
     if verdict == "PASS":
-        return f"equivalent: proven from reset on {top}{setting}, key {key}"
+        start = "from reset" if reset else "from the zero state"
+        return f"equivalent: proven {start} on {top}{setting}, key {key}"
     if verdict == "FAIL":
         return f"not equivalent: the proof on {top}{setting} found a difference"
     return f"no verdict: proof on {top}{setting} ended {verdict}"

@@ -239,6 +239,29 @@ def apply(row, workdir):
     return True
 
 
+def follow():
+    """Moves each row whose line no longer holds its old text to the one line of its file that does.
+    A row whose text is gone, or is now on several lines, is reported and left as it is."""
+    status = 0
+    with table_lock():
+        rows = read_table()
+        for row in rows:
+            path = ROOT / row["file"]
+            lines = [line.strip() for line in path.read_text().splitlines()] if path.exists() else []
+            index = int(row["line"]) - 1
+            if index < len(lines) and lines[index] == row["old"]:
+                continue
+            places = [number for number, text in enumerate(lines, start=1) if text == row["old"]]
+            if len(places) == 1:
+                print(f"{row['id']}: {row['file']} line {row['line']} -> {places[0]}")
+                row["line"] = str(places[0])
+            else:
+                status = 1
+                print(f"{row['id']}: {row['file']}:{row['line']}: the old text is on {len(places)} lines")
+        write_table(rows)
+    return status
+
+
 def run_name(result, build):
     """Make target of one run from its result file."""
     parts = result.relative_to(build).with_suffix("").parts
@@ -710,6 +733,7 @@ def main():
     list_parser = sub.add_parser("list", help="ids of the rows of the units in CI, or of every row")
     list_parser.add_argument("--all", action="store_true")
     list_parser.add_argument("--long", action="store_true", help="only the rows that are expected to run long")
+    sub.add_parser("follow", help="rows whose line moved follow their old text")
     pick_parser = sub.add_parser("pick", help="first test of the list, or of the unit, that kills each row")
     pick_parser.add_argument("ids", nargs="+")
     pick_parser.add_argument("--tests", nargs="*", help="candidate tests in order, instead of the unit's")
@@ -740,6 +764,8 @@ def main():
         return 0
     if args.command == "one":
         return run_one(args.id, args.timeout, args.outcomes, args.recorded_proofs)
+    if args.command == "follow":
+        return follow()
     if args.command == "pick":
         return pick(args.ids, args.tests, args.timeout)
     if args.command == "record":

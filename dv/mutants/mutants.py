@@ -402,6 +402,7 @@ def proof_key(row, top, parameters, cut, options):
     for part in ([row["file"], row["line"], row["old"], row["new"], top] + list(parameters) + ["|"] + list(cut) +
                  ["|"] + list(options) +
                  [rtl_digest(top, cut), inspect.getsource(design_script), inspect.getsource(prove),
+                  inspect.getsource(abc_proof),
                   tool_version()]):
         digest.update(part.encode() + b"\0")
     return digest.hexdigest()[:12]
@@ -421,12 +422,35 @@ def design_script(tree, top, parameters, cut, options, name):
     return script + f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
 
 
+def abc_proof(folder, model, timeout):
+    """PASS, FAIL or ERROR for the AIGER model's property, or None at the time limit."""
+    started = time.monotonic()
+    reduced = folder / "reduced.aig"
+    commands = f"read_aiger {model}; fold; strash; scorr; dc2; scorr; print_stats; write_aiger {reduced}"
+    if limited(["yosys-abc", "-c", commands], folder, folder / "abc_reduce.log", max(1, int(timeout))) is None:
+        return None
+    stats = re.search(r"lat\s*=\s*(\d+)", (folder / "abc_reduce.log").read_text(errors="replace"))
+    if not stats or not reduced.exists():
+        return "ERROR"
+    # with no register left the property is a combinational one, which PDR does not take
+    last = "sat" if stats.group(1) == "0" else "pdr"
+    left = max(1, int(timeout - (time.monotonic() - started)))
+    if limited(["yosys-abc", "-c", f"read_aiger {reduced}; {last}"], folder, folder / "abc.log", left) is None:
+        return None
+    text = (folder / "abc.log").read_text(errors="replace")
+    if last == "sat":
+        return "PASS" if "UNSATISFIABLE" in text else "FAIL" if "SATISFIABLE" in text else "ERROR"
+    return "PASS" if "Property proved" in text else "FAIL" if "was asserted in frame" in text else "ERROR"
+
+
 def prove(row, workdir, top, parameters, cut, options, timeout):
     """Sequential equivalence of the original and the mutated module, from reset.
 
     Both copies are flattened into one miter whose inputs are shared. The wrapper holds rst_n low
     in the first cycle, registers without a reset and undefined constants are zero in both copies,
-    and PDR searches for an inductive invariant under which the outputs never differ.
+    and the outputs are compared in every cycle. SymbiYosys checks the first cycle and writes the
+    AIGER model, and ABC proves it: signal correspondence first merges the registers that hold the
+    same value in both copies, and PDR then searches for an inductive invariant on what is left.
     """
     folder = workdir / "proof"
     folder.mkdir()
@@ -455,13 +479,22 @@ def prove(row, workdir, top, parameters, cut, options, timeout):
     wrapper += ["      .trigger()", "  );", "endmodule", ""]
     (folder / "proof.sv").write_text("\n".join(wrapper))
     (folder / "proof.sby").write_text(
-        "[options]\nmode prove\n" + ("multiclock on\n" if "multiclock" in options else "") +
-        "\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
+        "[options]\nmode bmc\ndepth 1\n" + ("multiclock on\n" if "multiclock" in options else "") +
+        "\n[engines]\nabc bmc3\n\n[script]\nread_rtlil miter.il\n"
         "read_verilog -formal proof.sv\nprep -top proof\n\n[files]\nmiter.il\nproof.sv\n")
+    started = time.monotonic()
     if limited(["sby", "-f", "proof.sby"], folder, folder / "sby.log", timeout) is None:
         return f"no verdict: proof time-out after {timeout} s"
     status = folder / "proof" / "status"
     verdict = status.read_text().split()[0] if status.exists() else "ERROR"
+    model = folder / "proof" / "model" / "design_aiger.aig"
+    if verdict == "PASS":
+        if not model.exists():
+            verdict = "ERROR"
+        else:
+            verdict = abc_proof(folder, model, timeout - (time.monotonic() - started))
+            if verdict is None:
+                return f"no verdict: proof time-out after {timeout} s"
     setting = f" without {' '.join(cut)}" if cut else ""
     setting += f" ({', '.join(list(parameters) + list(options))})" if parameters or options else ""
     if verdict == "PASS":

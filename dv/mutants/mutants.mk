@@ -1,7 +1,7 @@
 # one-line RTL mutants: these are deliberate test bugs, each applied to a copy of the tree under build/mutants.
 # A row runs the one test named in its test column, or its equivalence proof (proofs.tsv).
 
-.PHONY: mutants mutants-ci mutants-proofs
+.PHONY: mutants mutants-ci mutants-proofs mutants-pick
 
 MUTANT_JOBS ?= 2
 mutant_run = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
@@ -13,6 +13,10 @@ mutants:
 # the proofs alone, with no recorded verdict taken over; their verdicts and keys go into the table
 mutants-proofs:
 	$(mutant_run) $(shell awk '!/^#/ { print $$1 }' dv/mutants/proofs.tsv)
+
+# the cheapest catching test of each row in ROWS, from its unit's list in units.tsv, kept in the table
+mutants-pick:
+	SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py pick $(ROWS)
 
 # the rows of the units marked in units.tsv: one make target a row, so that they share make's job
 # slots with the other runs, and then one step that writes the table

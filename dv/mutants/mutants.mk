@@ -26,11 +26,15 @@ ifneq ($(filter ci mutants-ci,$(MAKECMDGOALS)),)
 MUTANT_CI_ROWS := $(shell python3 dv/mutants/mutants.py list)
 # proofs that must run again and tests at the larger builds
 MUTANT_CI_LONG := $(foreach row,$(shell python3 dv/mutants/mutants.py list --long),$(MUTANT_OUTCOMES)/$(row).outcome)
-endif
 
 $(MUTANT_OUTCOMES)/%.outcome: dv-force
 	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \
 	  --outcomes $(MUTANT_OUTCOMES) --recorded-proofs
 
-mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome)
-	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) $(MUTANT_CI_ROWS)
+# the catching tests on the tree without a mutant: a kill counts only where its test passes there
+MUTANT_CI_BASELINE := $(shell python3 dv/mutants/mutants.py list --baseline $(or $(BUILD),build))
+endif
+
+mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome) $(MUTANT_CI_BASELINE)
+	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) --baseline $(or $(BUILD),build) \
+	  $(MUTANT_CI_ROWS)

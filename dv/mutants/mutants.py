@@ -683,13 +683,21 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
     if not checked_waivers(rows):
         return 2
 
-    lock = threading.Lock()
     proven = proofs()
+    # the catching tests must pass without a mutant, or their kills count for nothing
+    failing = set()
+    for test in sorted({row["test"] for row in chosen if row["id"] not in proven}):
+        if subprocess.run(["make", "-s", test], cwd=ROOT, capture_output=True).returncode:
+            failing.add(test)
+            print(f"{test} fails without a mutant, so its kills are no verdict")
+    lock = threading.Lock()
     # proofs take longest, so they start first
     chosen.sort(key=lambda row: row["id"] not in proven)
 
     def one(row):
         outcome, kept = outcome_of(row, timeout, pattern, proven, recorded_proofs)
+        if outcome == f"killed by {row['test']}" and row["test"] in failing:
+            outcome = f"no verdict: {row['test']} fails without the mutant"
         reason = waiver(row["note"])
         with lock:
             if kept:
@@ -731,7 +739,28 @@ def run_one(row_id, timeout, folder, recorded_proofs):
     return 0
 
 
-def record(selected, run_all, folder):
+def baseline_result(test, build):
+    """Result file of a catching test run on the tree without a mutant."""
+    match = re.fullmatch(r"test-(\w+)-(\w+)", test)
+    if match:
+        return Path(build) / "tb" / "sim" / match.group(2) / f"{match.group(1)}.result"
+    return Path(build) / "unit" / f"{test[len('unit-'):]}.result"
+
+
+def checked_kill(outcome, build):
+    """A kill by a test that does not pass without the mutant is no kill."""
+    match = re.fullmatch(r"killed by (\S+)", outcome)
+    if not match:
+        return outcome
+    path = baseline_result(match.group(1), build)
+    if not path.exists():
+        return f"no verdict: {match.group(1)} did not run without the mutant"
+    if path.read_text().strip() != "pass":
+        return f"no verdict: {match.group(1)} fails without the mutant"
+    return outcome
+
+
+def record(selected, run_all, folder, build):
     """Collects the outcome files of the selected rows into the table; a missing one is no verdict."""
     rows = read_table()
     chosen = selection(rows, selected, run_all)
@@ -743,7 +772,8 @@ def record(selected, run_all, folder):
     outcomes = []
     for row in chosen:
         path = outcome_file(folder, row["id"])
-        outcomes.append(path.read_text().strip() if path.exists() else "no verdict: the row did not run")
+        outcome = path.read_text().strip() if path.exists() else "no verdict: the row did not run"
+        outcomes.append(checked_kill(outcome, build) if build else outcome)
     return summary(rows, chosen, outcomes)
 
 
@@ -766,6 +796,7 @@ def main():
     list_parser = sub.add_parser("list", help="ids of the rows of the units in CI, or of every row")
     list_parser.add_argument("--all", action="store_true")
     list_parser.add_argument("--long", action="store_true", help="only the rows that are expected to run long")
+    list_parser.add_argument("--baseline", help="result files, below this build folder, of the catching tests")
     sub.add_parser("follow", help="rows whose line moved follow their old text")
     pick_parser = sub.add_parser("pick", help="first test of the list, or of the unit, that kills each row")
     pick_parser.add_argument("ids", nargs="+")
@@ -780,6 +811,8 @@ def main():
     record_parser.add_argument("ids", nargs="*")
     record_parser.add_argument("--outcomes", required=True)
     record_parser.add_argument("--all", action="store_true")
+    record_parser.add_argument("--baseline", help="build folder whose results of the catching tests, run "
+                               "without a mutant, must pass for a kill to count")
     args = parser.parse_args()
     if args.command == "draw":
         if args.since and not args.files:
@@ -789,6 +822,10 @@ def main():
     if args.command == "list":
         chosen = selection(read_table(), [], args.all)
         proven = proofs()
+        if args.baseline:
+            tests = sorted({row["test"] for row in chosen if row["id"] not in proven})
+            print(" ".join(str(baseline_result(test, args.baseline)) for test in tests))
+            return 0
         # proofs that must run again and tests at the larger builds take longest; the keys are only
         # worked out for --long, because make reads the plain list on every call
         long = [row for row in chosen if (row["id"] in proven and (not args.long or not recorded(row, proven))) or
@@ -802,7 +839,7 @@ def main():
     if args.command == "pick":
         return pick(args.ids, args.tests, args.timeout)
     if args.command == "record":
-        return record(args.ids, args.all, args.outcomes)
+        return record(args.ids, args.all, args.outcomes, args.baseline)
     return run(args.ids, args.timeout, args.all, args.jobs, args.recorded_proofs)
 
 

@@ -3,21 +3,29 @@
 
 draw: picks lines with shuf (fixed random source) across the units, half of
 them in control logic, applies one operator from a fixed list, and appends
-the rows to mutants.tsv. Existing rows are never rewritten.
+the rows to mutants.tsv. Existing rows are never rewritten. --files limits the
+draw to named files, and --since REV to the lines of those files changed since
+REV. A new row's test is the first catching test of its unit.
 
 run: applies each selected row to a copy of the repository under the build
-folder and runs the row's test there, several rows at once. The test stops at
-its first failing run. A row is killed when that run fails for any reason but
-a build error (SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock
-time-out; the cycle watchdog of the testbench is a kill. Rows listed in
-proofs.tsv are checked by a sequential equivalence proof instead of their test,
-and with --recorded-proofs a proof recorded on the same RTL is not run again.
-The outcome goes into the note column, ahead of any "; waived ..." text.
+folder and runs the row's test there, one make target, several rows at once.
+A row is killed when the run fails for any reason but a build error
+(SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock time-out; the cycle
+watchdog of the testbench is a kill. Rows listed in proofs.tsv are checked by a
+sequential equivalence proof instead of their test, and with --recorded-proofs
+a proof recorded under the same key is not run again. The outcome goes into
+the note column, ahead of any "; waived ..." text.
+
+pick: runs a row against the catching tests of its unit in order, cheapest
+first, and keeps the first test that kills it in the row.
 """
 
 import argparse
+import contextlib
 import csv
+import fcntl
 import hashlib
+import inspect
 import json
 import os
 import re
@@ -26,6 +34,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -63,14 +72,37 @@ SKIP = re.compile(r"^\s*(//|`|input|output|parameter|localparam|module|endmodule
 
 
 def units():
-    """Unit name -> (file globs, catching test) from units.tsv."""
+    """Unit name -> (file globs, catching tests cheapest first, in CI) from units.tsv."""
     table = {}
     with open(Path(__file__).resolve().parent / "units.tsv") as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if not row or row[0].startswith("#"):
                 continue
-            table[row[0]] = (row[1].split(), row[2], row[3] == "yes")
+            table[row[0]] = (row[1].split(), row[2].split(), row[3] == "yes")
     return table
+
+
+def unit_files(globs):
+    return sorted({str(path.relative_to(ROOT)) for pattern in globs for path in ROOT.glob(pattern)})
+
+
+def unit_of(name):
+    """The unit whose files hold name."""
+    found = [unit for unit, (globs, _, _) in units().items() if name in unit_files(globs)]
+    if len(found) != 1:
+        raise SystemExit(f"{name} is in {len(found)} units of units.tsv, it must be in exactly one")
+    return found[0]
+
+
+def changed_lines(name, since):
+    """Line numbers of name that were added or changed since the revision since."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", name], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + length))
+    return lines
 
 
 def read_table():
@@ -89,6 +121,23 @@ def write_table(rows):
             writer.writerow(row)
 
 
+@contextlib.contextmanager
+def table_lock():
+    """Held while a process reads, changes and writes the table, so that processes keep each other's rows."""
+    path = ROOT / "build" / "mutants" / "table.lock"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        yield
+
+
+def update_row(changed):
+    """Writes one row into the table as it is on disk now."""
+    with table_lock():
+        rows = read_table()
+        write_table([changed if row["id"] == changed["id"] else row for row in rows])
+
+
 def shuf(items, seed):
     """Shuffle with coreutils shuf and a fixed random source."""
     source = ROOT / "build" / "mutants" / f"random_{seed}"
@@ -99,10 +148,13 @@ def shuf(items, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def candidates(files):
+def candidates(files, since=None):
     found = []
     for name in files:
+        chosen = changed_lines(name, since) if since else None
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if chosen is not None and number not in chosen:
+                continue
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
                 continue
@@ -126,15 +178,23 @@ def mutate(text, seed):
     return new + ("//" + comment if comment else "")
 
 
-def draw(count, seed, only=None):
+def draw(count, seed, only=None, names=None, since=None):
+    with table_lock():
+        draw_rows(count, seed, only, names, since)
+
+
+def draw_rows(count, seed, only, names, since):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     table = {unit: entry for unit, entry in units().items() if not only or unit in only}
+    if names:
+        for name in names:
+            unit_of(name)
     per_kind = {"control": count // 2, "data": count - count // 2}
     pool = {"control": [], "data": []}
     for unit, (globs, test, _) in table.items():
-        files = sorted({str(path.relative_to(ROOT)) for pattern in globs for path in ROOT.glob(pattern)})
-        for place in candidates(files):
+        files = [name for name in unit_files(globs) if not names or name in names]
+        for place in candidates(files, since):
             name, number = place.rsplit(":", 1)
             line = (ROOT / name).read_text().splitlines()[int(number) - 1]
             kind = "control" if CONTROL_WORDS.search(line.split("//")[0].strip()) else "data"
@@ -153,11 +213,14 @@ def draw(count, seed, only=None):
             if new is None or new == old:
                 continue
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": name, "line": number,
-                         "old": old.strip(), "new": new.strip(), "test": table[unit][1], "note": ""})
+                         "old": old.strip(), "new": new.strip(), "test": table[unit][1][0], "note": ""})
             taken.add((name, number))
             per_kind[kind] -= 1
             next_id += 1
     write_table(rows)
+    short = [kind for kind in per_kind if per_kind[kind]]
+    if short:
+        print(f"too few candidate lines for {' and '.join(short)} rows")
     print(f"{len(rows)} rows in {TABLE.name}")
 
 
@@ -174,6 +237,29 @@ def apply(row, workdir):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     return True
+
+
+def follow():
+    """Moves each row whose line no longer holds its old text to the one line of its file that does.
+    A row whose text is gone, or is now on several lines, is reported and left as it is."""
+    status = 0
+    with table_lock():
+        rows = read_table()
+        for row in rows:
+            path = ROOT / row["file"]
+            lines = [line.strip() for line in path.read_text().splitlines()] if path.exists() else []
+            index = int(row["line"]) - 1
+            if index < len(lines) and lines[index] == row["old"]:
+                continue
+            places = [number for number, text in enumerate(lines, start=1) if text == row["old"]]
+            if len(places) == 1:
+                print(f"{row['id']}: {row['file']} line {row['line']} -> {places[0]}")
+                row["line"] = str(places[0])
+            else:
+                status = 1
+                print(f"{row['id']}: {row['file']}:{row['line']}: the old text is on {len(places)} lines")
+        write_table(rows)
+    return status
 
 
 def run_name(result, build):
@@ -201,34 +287,53 @@ def descendants(pid):
     return found
 
 
-def limited(command, folder, log_path, timeout):
-    """Exit code of a command run with a wall-clock limit, or None when the limit ended it."""
+# a mutant that fires an assertion in every cycle can write a log faster than a disk takes it
+LOG_LIMIT = 1 << 30
+LOG_LIMIT_HIT = "log limit"
+
+
+def largest_log(folder):
+    sizes = [path.stat().st_size for path in folder.rglob("*.log") if path.is_file()]
+    return max(sizes, default=0)
+
+
+def limited(command, folder, log_path, timeout, watched=None):
+    """Exit code of a command run with a wall-clock limit, None when the limit ended it, or
+    LOG_LIMIT_HIT when a log below watched grew past LOG_LIMIT."""
     # the make in the copy runs serially and without -k, whatever the calling make was given
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=environment)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # the simulator's time limit and the prover start their own process groups
-            for pid in [process.pid] + descendants(process.pid):
-                try:
-                    os.kill(pid, signal.SIGKILL)
-                except ProcessLookupError:
-                    pass
-            process.wait()
-            return None
+        deadline = time.monotonic() + timeout
+        outcome = None
+        while True:
+            try:
+                return process.wait(timeout=min(5, max(0.1, deadline - time.monotonic())))
+            except subprocess.TimeoutExpired:
+                if watched is not None and largest_log(watched) > LOG_LIMIT:
+                    outcome = LOG_LIMIT_HIT
+                    break
+                if time.monotonic() >= deadline:
+                    break
+        # the simulator's time limit and the prover start their own process groups
+        for pid in [process.pid] + descendants(process.pid):
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        process.wait()
+        return outcome
 
 
 def proofs():
-    """Row id -> (top module, parameters, modules cut out) for rows checked by a proof."""
+    """Row id -> (top module, parameters, modules cut out, options) for rows checked by a proof."""
     table = {}
     with open(Path(__file__).resolve().parent / "proofs.tsv") as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if row and not row[0].startswith("#"):
-                row += ["", ""]
-                table[row[0]] = (row[1], row[2].split(), row[3].split())
+                row += ["", "", ""]
+                table[row[0]] = (row[1], row[2].split(), row[3].split(), row[4].split())
     return table
 
 
@@ -239,7 +344,7 @@ MACRO = re.compile(r"`(\w+)")
 
 
 def rtl_digest(top=None, cut=()):
-    """Short hash of the RTL sources below top, without the cut modules: the part a proof depends on.
+    """Hash of the RTL sources below top, without the cut modules: the part a proof depends on.
     Without a top, every RTL source counts."""
     files = {}
     for path in sorted(ROOT.glob("rtl/*/*.v")):
@@ -252,7 +357,7 @@ def rtl_digest(top=None, cut=()):
         reached, queue = set(), [top]
         while queue:
             name = queue.pop()
-            if name in reached or name not in files or any(part in name for part in cut):
+            if name in reached or name not in files or name in cut:
                 continue
             reached.add(name)
             queue.extend(files[name][1])
@@ -280,33 +385,78 @@ def rtl_digest(top=None, cut=()):
         queue.extend(MACRO.findall(definitions[name].split(None, 2)[-1]))
     for name in sorted(used):
         digest.update(definitions[name].encode())
+    return digest.hexdigest()
+
+
+def tool_version():
+    result = subprocess.run(["yosys", "-V"], capture_output=True, text=True)
+    if result.returncode:
+        raise SystemExit("yosys -V failed, so a proof key cannot be made")
+    return result.stdout.strip()
+
+
+def proof_key(row, top, parameters, cut, options):
+    """Short key of a proof: the mutated line, the proof's settings, the RTL below its top, the code
+    that builds and runs the proof, and the prover's version. A recorded verdict holds only under it."""
+    digest = hashlib.sha256()
+    for part in ([row["file"], row["line"], row["old"], row["new"], top] + list(parameters) + ["|"] + list(cut) +
+                 ["|"] + list(options) +
+                 [rtl_digest(top, cut), inspect.getsource(design_script), inspect.getsource(prove),
+                  inspect.getsource(abc_proof),
+                  tool_version()]):
+        digest.update(part.encode() + b"\0")
     return digest.hexdigest()[:12]
 
 
-def design_script(tree, top, parameters, cut, name):
+def design_script(tree, top, parameters, cut, options, name):
     files = " ".join(str(path) for path in sorted(tree.glob("rtl/*/*.v")))
     chparams = " ".join(f"-chparam {pair.replace('=', ' ')}" for pair in parameters)
-    script = f"read_verilog -sv -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\nproc\n"
+    defines = "".join(f" -D{option[len('define='):]}" for option in options if option.startswith("define="))
+    script = f"read_verilog -sv{defines} -I {tree}/rtl/include {files}\nhierarchy -top {top} {chparams}\nproc\n"
     if cut:
-        # instances of the cut modules are removed, and their ports become ports of the top
-        modules = " ".join(f"*{module}*" for module in cut)
-        script += (f"setattr -mod -set keep_hierarchy 1 {modules}\nflatten\n"
-                   f"expose -evert " + " ".join(f"{top}/t:*{module}*" for module in cut) + "\n")
+        # instances of the cut modules are removed, and their ports become ports of the top; a name
+        # matches the module and its parameterized copies, never a module whose name only starts with it
+        names = [pattern.format(module) for module in cut for pattern in ("{}", "$paramod$*\\{}", "$paramod\\{}\\*")]
+        script += (f"setattr -mod -set keep_hierarchy 1 {' '.join(names)}\nflatten\n"
+                   f"expose -evert " + " ".join(f"{top}/t:{name}" for name in names) + "\n")
     return script + f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
 
 
-def prove(workdir, top, parameters, cut, timeout):
+def abc_proof(folder, model, timeout):
+    """PASS, FAIL or ERROR for the AIGER model's property, or None at the time limit."""
+    started = time.monotonic()
+    reduced = folder / "reduced.aig"
+    commands = f"read_aiger {model}; fold; strash; scorr; dc2; scorr; print_stats; write_aiger {reduced}"
+    if limited(["yosys-abc", "-c", commands], folder, folder / "abc_reduce.log", max(1, int(timeout))) is None:
+        return None
+    stats = re.search(r"lat\s*=\s*(\d+)", (folder / "abc_reduce.log").read_text(errors="replace"))
+    if not stats or not reduced.exists():
+        return "ERROR"
+    # with no register left the property is a combinational one, which PDR does not take
+    last = "sat" if stats.group(1) == "0" else "pdr"
+    left = max(1, int(timeout - (time.monotonic() - started)))
+    if limited(["yosys-abc", "-c", f"read_aiger {reduced}; {last}"], folder, folder / "abc.log", left) is None:
+        return None
+    text = (folder / "abc.log").read_text(errors="replace")
+    if last == "sat":
+        return "PASS" if "UNSATISFIABLE" in text else "FAIL" if "SATISFIABLE" in text else "ERROR"
+    return "PASS" if "Property proved" in text else "FAIL" if "was asserted in frame" in text else "ERROR"
+
+
+def prove(row, workdir, top, parameters, cut, options, timeout):
     """Sequential equivalence of the original and the mutated module, from reset.
 
     Both copies are flattened into one miter whose inputs are shared. The wrapper holds rst_n low
     in the first cycle, registers without a reset and undefined constants are zero in both copies,
-    and PDR searches for an inductive invariant under which the outputs never differ.
+    and the outputs are compared in every cycle. SymbiYosys checks the first cycle and writes the
+    AIGER model, and ABC proves it: signal correspondence first merges the registers that hold the
+    same value in both copies, and PDR then searches for an inductive invariant on what is left.
     """
     folder = workdir / "proof"
     folder.mkdir()
-    digest = rtl_digest(top, cut)
-    script = (design_script(ROOT, top, parameters, cut, "gold") +
-              design_script(workdir, top, parameters, cut, "gate") +
+    key = proof_key(row, top, parameters, cut, options)
+    script = (design_script(ROOT, top, parameters, cut, options, "gold") +
+              design_script(workdir, top, parameters, cut, options, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
               "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
               "setundef -undriven -zero\nsetundef -init -zero\nwrite_rtlil miter.il\nwrite_json miter.json\n")
@@ -314,53 +464,64 @@ def prove(workdir, top, parameters, cut, timeout):
     if subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=folder, capture_output=True).returncode:
         return "no verdict: the miter did not build"
     ports = json.loads((folder / "miter.json").read_text())["modules"]["miter"]["ports"]
-    if "in_rst_n" not in ports:
-        return f"no verdict: {top} has no rst_n"
+    if "in_clk" not in ports:
+        return f"no verdict: {top} has no clk"
+    # a top without rst_n starts from its zero initial state alone
+    reset = "in_rst_n" in ports
     inputs = [(name, len(port["bits"])) for name, port in ports.items()
               if port["direction"] == "input" and name not in ("in_clk", "in_rst_n")]
-    wrapper = ["module proof (", "    input wire clk,", "    input wire in_rst_n"]
+    wrapper = ["module proof (", "    input wire clk"] + (["    , input wire in_rst_n"] if reset else [])
     # escaped names, because ports of cut instances carry dots and brackets
     wrapper += [f"    , input wire [{width - 1}:0] \\{name} " for name, width in inputs]
     wrapper += [");", "  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;", "  miter u_miter (",
-                "      .in_clk(clk),", "      .in_rst_n(in_rst_n && !first),"]
+                "      .in_clk(clk),"] + (["      .in_rst_n(in_rst_n && !first),"] if reset else [])
     wrapper += [f"      .\\{name} (\\{name} )," for name, _ in inputs]
     wrapper += ["      .trigger()", "  );", "endmodule", ""]
     (folder / "proof.sv").write_text("\n".join(wrapper))
     (folder / "proof.sby").write_text(
-        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
+        "[options]\nmode bmc\ndepth 1\n" + ("multiclock on\n" if "multiclock" in options else "") +
+        "\n[engines]\nabc bmc3\n\n[script]\nread_rtlil miter.il\n"
         "read_verilog -formal proof.sv\nprep -top proof\n\n[files]\nmiter.il\nproof.sv\n")
+    started = time.monotonic()
     if limited(["sby", "-f", "proof.sby"], folder, folder / "sby.log", timeout) is None:
         return f"no verdict: proof time-out after {timeout} s"
     status = folder / "proof" / "status"
     verdict = status.read_text().split()[0] if status.exists() else "ERROR"
-    setting = f" without {' '.join(cut)}" if cut else ""
-    setting += f" ({', '.join(parameters)})" if parameters else ""
+    model = folder / "proof" / "model" / "design_aiger.aig"
     if verdict == "PASS":
-        return f"equivalent: proven from reset on {top}{setting}, rtl {digest}"
+        if not model.exists():
+            verdict = "ERROR"
+        else:
+            verdict = abc_proof(folder, model, timeout - (time.monotonic() - started))
+            if verdict is None:
+                return f"no verdict: proof time-out after {timeout} s"
+    setting = f" without {' '.join(cut)}" if cut else ""
+    setting += f" ({', '.join(list(parameters) + list(options))})" if parameters or options else ""
+    if verdict == "PASS":
+        start = "from reset" if reset else "from the zero state"
+        return f"equivalent: proven {start} on {top}{setting}, key {key}"
     if verdict == "FAIL":
         return f"not equivalent: the proof on {top}{setting} found a difference"
     return f"no verdict: proof on {top}{setting} ended {verdict}"
 
 
-def attempt(row, timeout, pattern, proof):
-    """Outcome of one row, as written into its note."""
-    workdir = ROOT / "build" / "mutants" / row["id"]
-    if not apply(row, workdir):
-        return "line gone, not run"
-    if proof:
-        return prove(workdir, *proof, timeout)
-
-    # make stops at the first failing run; the per-run limit of make is kept above the row's own
-    # limit, so that a time-out is always seen here and never taken for a failing run
-    # the runs of the row load one compiled model of the mutated tree, removed afterwards for its size
-    models = workdir / "build" / "models"
-    command = ["make", "-s", "BUILD=build", f"DV_MODELS={models}", f"DV_TIMEOUT={timeout + 300}", row["test"]]
-    returncode = limited(command, workdir, workdir / "mutant.log", timeout)
-    shutil.rmtree(models, ignore_errors=True)
+def run_test(workdir, test, timeout, pattern):
+    """Outcome of one test in a mutated copy."""
+    # the per-run limit of make is kept above the row's own limit, so that a time-out is always seen
+    # here and never taken for a failing run; the runs of one copy share its compiled models
+    build = workdir / "build"
+    for result in build.rglob("*.result"):
+        result.unlink()
+    command = ["make", "-s", "BUILD=build", f"DV_MODELS={build / 'models'}", f"DV_TIMEOUT={timeout + 300}", test]
+    returncode = limited(command, workdir, workdir / "mutant.log", timeout, build)
     if returncode is None:
         return f"time-out after {timeout} s, not a kill"
+    if returncode == LOG_LIMIT_HIT:
+        for path in build.rglob("*.log"):
+            if path.stat().st_size > LOG_LIMIT:
+                path.unlink()
+        return f"no verdict: a log passed {LOG_LIMIT >> 30} GiB and the run was stopped"
 
-    build = workdir / "build"
     failed = [path for path in sorted(build.rglob("*.result")) if path.read_text().strip() != "pass"]
     if returncode == 0:
         return "survived" if not failed else "no verdict: make passed with a failing run"
@@ -371,6 +532,62 @@ def attempt(row, timeout, pattern, proof):
     return f"killed by {run_name(failed[0], build)}"
 
 
+def attempt(row, timeout, pattern, proof):
+    """Outcome of one row, as written into its note."""
+    workdir = ROOT / "build" / "mutants" / row["id"]
+    if not apply(row, workdir):
+        return "line gone, not run"
+    if proof:
+        return prove(row, workdir, *proof, timeout)
+    outcome = run_test(workdir, row["test"], timeout, pattern)
+    # the compiled models are removed for their size
+    shutil.rmtree(workdir / "build" / "models", ignore_errors=True)
+    return outcome
+
+
+def pick(selected, tests, timeout):
+    """Runs each row against candidate tests, cheapest first, and keeps the first that kills it."""
+    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
+    if not pattern:
+        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
+        return 2
+    rows = read_table()
+    table = units()
+    proven = proofs()
+    status = 0
+    for row in [row for row in rows if row["id"] in selected]:
+        if row["id"] in proven:
+            print(f"{row['id']}: checked by a proof, not picked")
+            continue
+        order = tests or table[row["unit"]][1]
+        workdir = ROOT / "build" / "mutants" / row["id"]
+        if not apply(row, workdir):
+            print(f"{row['id']}: line gone, not run")
+            status = 1
+            continue
+        outcome = "survived"
+        for test in order:
+            result = run_test(workdir, test, timeout, pattern)
+            print(f"{row['id']} {test}: {result}", flush=True)
+            if result.startswith("killed"):
+                outcome = result
+                row["test"] = test
+                break
+            if not result.startswith(("survived", "no verdict: make failed before any run")):
+                outcome = result
+        shutil.rmtree(workdir / "build" / "models", ignore_errors=True)
+        if not outcome.startswith("killed"):
+            # a row that no candidate kills keeps the cheapest one, until a new test is written for it
+            row["test"] = order[0]
+        reason = waiver(row["note"])
+        row["note"] = outcome + (f"; {reason}" if reason else "")
+        update_row(row)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['test']}: {row['note']}", flush=True)
+        if not outcome.startswith("killed"):
+            status = 1
+    return status
+
+
 def waiver(note):
     """A waiver written after the outcome, kept across runs."""
     reason = note.partition("; ")[2]
@@ -378,17 +595,17 @@ def waiver(note):
 
 
 def recorded(row, proven):
-    """The recorded verdict of a proved row when it still holds for the RTL below its proof's top."""
+    """The recorded verdict of a proved row when its key still matches."""
     if row["id"] not in proven or not row["note"].startswith("equivalent"):
         return None
-    top, _, cut = proven[row["id"]]
-    return row["note"] if row["note"].endswith(f"rtl {rtl_digest(top, cut)}") else None
+    outcome = row["note"].partition("; ")[0]
+    return outcome if outcome.endswith(f", key {proof_key(row, *proven[row['id']])}") else None
 
 
 def outcome_of(row, timeout, pattern, proven, recorded_proofs):
     """Outcome of one row and whether it was taken over from the table."""
     if recorded_proofs:
-        # proofs take minutes each, so a quick run keeps a verdict recorded on the same RTL
+        # proofs take minutes each, so a quick run keeps a verdict recorded under the same key
         note = recorded(row, proven)
         if note:
             return note.partition("; ")[0], True
@@ -402,23 +619,47 @@ def selection(rows, selected, run_all):
     return [row for row in rows if run_all or table.get(row["unit"], (None, None, False))[2]]
 
 
+def known_open():
+    """Rows listed as mutant-ID in the known-failures file, with their reasons."""
+    listed = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    for line in path.read_text().splitlines() if path.exists() else []:
+        name, _, reason = line.partition(" ")
+        if name.startswith("mutant-M"):
+            listed[name[len("mutant-"):]] = reason.strip()
+    return listed
+
+
 def summary(rows, chosen, outcomes):
-    """Writes the outcomes into the table, prints the counts and returns the exit code."""
+    """Writes the outcomes into the table, prints the counts and returns the exit code.
+    A row left open fails, unless the known-failures file lists it."""
     for row, outcome in zip(chosen, outcomes):
         reason = waiver(row["note"])
         row["note"] = outcome + (f"; {reason}" if reason else "")
-    write_table(rows)
+    with table_lock():
+        changed = {row["id"]: row for row in chosen}
+        write_table([changed.get(row["id"], row) for row in read_table()])
     killed = sum(outcome.startswith("killed") for outcome in outcomes)
     equivalent = sum(outcome.startswith("equivalent") for outcome in outcomes)
     survived = [row for row, outcome in zip(chosen, outcomes) if outcome == "survived"]
     waived = sum(bool(waiver(row["note"])) for row in survived)
     other = len(chosen) - killed - equivalent - len(survived)
+    listed = known_open()
+    unexpected = 0
     for row, outcome in zip(chosen, outcomes):
-        if not (outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))):
+        closed = outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))
+        if closed and row["id"] in listed:
+            print(f"LISTED ROW CLOSED {row['id']}: {outcome} (listed: {listed[row['id']]})")
+        elif not closed and row["id"] in listed:
+            print(f"KNOWN OPEN {row['id']} {row['file']}:{row['line']}: {outcome}; {listed[row['id']]}")
+        elif not closed:
+            unexpected += 1
             print(f"open: {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
+    known = sum(1 for row, outcome in zip(chosen, outcomes) if row["id"] in listed and not (
+        outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))))
     print(f"mutants: {len(chosen)} rows, {killed} killed, {equivalent} proven equivalent, "
-          f"{len(survived)} survived ({waived} waived), {other} without a verdict")
-    return 0 if killed + equivalent + waived == len(chosen) else 1
+          f"{len(survived)} survived ({waived} waived), {other} without a verdict, {known} open rows listed as known")
+    return 0 if unexpected == 0 else 1
 
 
 def checked_waivers(rows):
@@ -442,20 +683,28 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
     if not checked_waivers(rows):
         return 2
 
-    lock = threading.Lock()
     proven = proofs()
+    # the catching tests must pass without a mutant, or their kills count for nothing
+    failing = set()
+    for test in sorted({row["test"] for row in chosen if row["id"] not in proven}):
+        if subprocess.run(["make", "-s", test], cwd=ROOT, capture_output=True).returncode:
+            failing.add(test)
+            print(f"{test} fails without a mutant, so its kills are no verdict")
+    lock = threading.Lock()
     # proofs take longest, so they start first
     chosen.sort(key=lambda row: row["id"] not in proven)
 
     def one(row):
         outcome, kept = outcome_of(row, timeout, pattern, proven, recorded_proofs)
+        if outcome == f"killed by {row['test']}" and row["test"] in failing:
+            outcome = f"no verdict: {row['test']} fails without the mutant"
         reason = waiver(row["note"])
         with lock:
             if kept:
                 print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
             else:
                 row["note"] = outcome + (f"; {reason}" if reason else "")
-                write_table(rows)
+                update_row(row)
                 print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['note']}", flush=True)
         return outcome
 
@@ -490,7 +739,28 @@ def run_one(row_id, timeout, folder, recorded_proofs):
     return 0
 
 
-def record(selected, run_all, folder):
+def baseline_result(test, build):
+    """Result file of a catching test run on the tree without a mutant."""
+    match = re.fullmatch(r"test-(\w+)-(\w+)", test)
+    if match:
+        return Path(build) / "tb" / "sim" / match.group(2) / f"{match.group(1)}.result"
+    return Path(build) / "unit" / f"{test[len('unit-'):]}.result"
+
+
+def checked_kill(outcome, build):
+    """A kill by a test that does not pass without the mutant is no kill."""
+    match = re.fullmatch(r"killed by (\S+)", outcome)
+    if not match:
+        return outcome
+    path = baseline_result(match.group(1), build)
+    if not path.exists():
+        return f"no verdict: {match.group(1)} did not run without the mutant"
+    if path.read_text().strip() != "pass":
+        return f"no verdict: {match.group(1)} fails without the mutant"
+    return outcome
+
+
+def record(selected, run_all, folder, build):
     """Collects the outcome files of the selected rows into the table; a missing one is no verdict."""
     rows = read_table()
     chosen = selection(rows, selected, run_all)
@@ -502,7 +772,8 @@ def record(selected, run_all, folder):
     outcomes = []
     for row in chosen:
         path = outcome_file(folder, row["id"])
-        outcomes.append(path.read_text().strip() if path.exists() else "no verdict: the row did not run")
+        outcome = path.read_text().strip() if path.exists() else "no verdict: the row did not run"
+        outcomes.append(checked_kill(outcome, build) if build else outcome)
     return summary(rows, chosen, outcomes)
 
 
@@ -513,6 +784,8 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--units", nargs="*", help="draw only in these units, for units added later")
+    draw_parser.add_argument("--files", nargs="*", help="draw only in these files")
+    draw_parser.add_argument("--since", help="draw only lines changed since this revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
@@ -523,6 +796,12 @@ def main():
     list_parser = sub.add_parser("list", help="ids of the rows of the units in CI, or of every row")
     list_parser.add_argument("--all", action="store_true")
     list_parser.add_argument("--long", action="store_true", help="only the rows that are expected to run long")
+    list_parser.add_argument("--baseline", help="result files, below this build folder, of the catching tests")
+    sub.add_parser("follow", help="rows whose line moved follow their old text")
+    pick_parser = sub.add_parser("pick", help="first test of the list, or of the unit, that kills each row")
+    pick_parser.add_argument("ids", nargs="+")
+    pick_parser.add_argument("--tests", nargs="*", help="candidate tests in order, instead of the unit's")
+    pick_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     one_parser = sub.add_parser("one", help="one row, its outcome into OUTCOMES/ID.outcome")
     one_parser.add_argument("id")
     one_parser.add_argument("--outcomes", required=True)
@@ -532,22 +811,35 @@ def main():
     record_parser.add_argument("ids", nargs="*")
     record_parser.add_argument("--outcomes", required=True)
     record_parser.add_argument("--all", action="store_true")
+    record_parser.add_argument("--baseline", help="build folder whose results of the catching tests, run "
+                               "without a mutant, must pass for a kill to count")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed, args.units)
+        if args.since and not args.files:
+            parser.error("--since needs --files")
+        draw(args.count, args.seed, args.units, args.files, args.since)
         return 0
     if args.command == "list":
         chosen = selection(read_table(), [], args.all)
         proven = proofs()
-        # rows that run their whole catching test or a new proof take longest
-        long = [row for row in chosen if row["note"].startswith("survived") or
-                (row["id"] in proven and not recorded(row, proven))]
+        if args.baseline:
+            tests = sorted({row["test"] for row in chosen if row["id"] not in proven})
+            print(" ".join(str(baseline_result(test, args.baseline)) for test in tests))
+            return 0
+        # proofs that must run again and tests at the larger builds take longest; the keys are only
+        # worked out for --long, because make reads the plain list on every call
+        long = [row for row in chosen if (row["id"] in proven and (not args.long or not recorded(row, proven))) or
+                (row["id"] not in proven and row["test"].endswith(("-default", "-maximal")))]
         print(" ".join(row["id"] for row in (long if args.long else long + [row for row in chosen if row not in long])))
         return 0
     if args.command == "one":
         return run_one(args.id, args.timeout, args.outcomes, args.recorded_proofs)
+    if args.command == "follow":
+        return follow()
+    if args.command == "pick":
+        return pick(args.ids, args.tests, args.timeout)
     if args.command == "record":
-        return record(args.ids, args.all, args.outcomes)
+        return record(args.ids, args.all, args.outcomes, args.baseline)
     return run(args.ids, args.timeout, args.all, args.jobs, args.recorded_proofs)
 
 

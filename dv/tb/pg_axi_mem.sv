@@ -79,6 +79,14 @@ module pg_axi_mem #(
   bit [1:0]   error_lines[bit [27:0]];
   bit         error_once[bit [27:0]];
 
+  // a read burst that covers a slow line answers that much later, once; the cycles (of this
+  // model's clock count) at which it was accepted and its last beat taken are kept
+  int unsigned     slow_lines[bit [27:0]];
+  longint unsigned slow_accepted = 0;
+  longint unsigned slow_answered = 0;
+  bit [ID_W-1:0]   slow_id = '0;
+  int unsigned     slow_tag = '1;
+
   // settings: ready (AW, W, AR) or valid (B, R) chance per cycle in percent
   int unsigned channel_percent[5] = '{100, 100, 100, 100, 100};
   int unsigned latency_min = 2;
@@ -143,6 +151,18 @@ module pg_axi_mem #(
   function automatic void set_error_line_once(bit [31:0] addr, bit [1:0] resp);
     error_lines[addr[31:4]] = resp;
     error_once[addr[31:4]] = 1'b1;
+  endfunction
+
+  function automatic void set_slow_line_once(bit [31:0] addr, int unsigned extra_cycles);
+    slow_lines[addr[31:4]] = extra_cycles;
+    slow_accepted = 0;
+    slow_answered = 0;
+    slow_tag = '1;
+  endfunction
+
+  function automatic void clear_slow_lines();
+    slow_lines.delete();
+    slow_tag = '1;
   endfunction
 
   function automatic void clear_memory();
@@ -400,6 +420,17 @@ module pg_axi_mem #(
         burst.sent = 0;
         burst.due = response_due();
         burst.tag = next_tag++;
+        for (int beat = 0; beat < burst.beats; beat++) begin
+          bit [27:0] line;
+          line = s_axi_araddr[31:4] + 28'(beat);
+          if (slow_lines.exists(line)) begin
+            burst.due += slow_lines[line];
+            slow_lines.delete(line);
+            slow_accepted = pg_tb_pkg::cycle;
+            slow_id = s_axi_arid;
+            slow_tag = burst.tag;
+          end
+        end
         ar_queue.push_back(burst);
         reads_accepted++;
         read_bursts_by_id[s_axi_arid]++;
@@ -413,6 +444,7 @@ module pg_axi_mem #(
         if (index >= 0) begin
           ar_queue[index].sent++;
           if (ar_queue[index].sent == ar_queue[index].beats) begin
+            if (ar_queue[index].tag == slow_tag) slow_answered = pg_tb_pkg::cycle;
             ar_queue.delete(index);
             r_current_tag = -1;
           end

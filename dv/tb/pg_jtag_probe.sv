@@ -15,8 +15,23 @@ module pg_jtag_probe #(
   localparam bit [3:0] IR_BYPASS = 4'b1111;
   localparam int IR_LENGTH = 4;
 
-  // half period of TCK, shortened by tests that scan a lot
+  // half period of TCK, shortened by tests that scan a lot. A run that fixes the TCK rate
+  // (+TCK_PERIOD_NS, or a run name ending in _fasttck or _slowtck) overrides what tests set
   realtime tck_half = TCK_HALF;
+  realtime fixed_half = 0ns;
+
+  function automatic realtime half();
+    return (fixed_half > 0ns) ? fixed_half : tck_half;
+  endfunction
+
+  // how many times slower than the fastest TCK the probe runs
+  function automatic int rate_scale();
+    return (half() > 5ns) ? int'(half() / 5ns) : 1;
+  endfunction
+
+  function automatic void fix_period(int period_ns);
+    fixed_half = period_ns * 0.5ns;
+  endfunction
 
   logic tdo_at_rise;
   bit   rise_seen = 0;
@@ -24,11 +39,13 @@ module pg_jtag_probe #(
 
   // power-on reset of the TAP
   initial begin
+    int period_ns;
+    if ($value$plusargs("TCK_PERIOD_NS=%d", period_ns)) fix_period(period_ns);
     jtag_tck = 1'b0;
     jtag_tms = 1'b1;
     jtag_tdi = 1'b0;
     jtag_trst_n = 1'b0;
-    #(2 * tck_half);
+    #(2 * half());
     jtag_trst_n = 1'b1;
   end
 
@@ -36,14 +53,14 @@ module pg_jtag_probe #(
   task automatic clock_bit(input bit tms_value, input bit tdi_value, output bit tdo_value);
     jtag_tms = tms_value;
     jtag_tdi = tdi_value;
-    #(tck_half);
+    #(half());
     if ($isunknown(jtag_tdo) && !unknown_reported) begin
       fail("jtag: tdo unknown at a rising edge of tck");
       unknown_reported = 1;
     end
     tdo_value = (jtag_tdo === 1'b1);
     jtag_tck = 1'b1;
-    #(tck_half);
+    #(half());
     jtag_tck = 1'b0;
   endtask
 
@@ -60,15 +77,15 @@ module pg_jtag_probe #(
 
   task automatic reset_by_trst();
     jtag_trst_n = 1'b0;
-    #(2 * tck_half);
+    #(2 * half());
     jtag_trst_n = 1'b1;
-    #(tck_half);
+    #(half());
     clock_tms(1'b0);
   endtask
 
   task automatic pulse_trst();
     jtag_trst_n = 1'b0;
-    #(2 * tck_half);
+    #(2 * half());
     jtag_trst_n = 1'b1;
   endtask
 

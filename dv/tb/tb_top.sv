@@ -350,15 +350,28 @@ module tb_top;
 
   // cycle count and watchdog
   longint unsigned watchdog_limit = 400000;
+  longint unsigned watchdog_scale = 1;
   bit finished = 0;
+
+  // TCK rate runs: the fastest TCK the specification allows (four clk periods) and a slow one
+  localparam int TCK_FAST_NS = 10;
+  localparam int TCK_SLOW_NS = 100;
+
+  function automatic bit take_suffix(inout string name, input string suffix);
+    int length;
+    length = name.len() - suffix.len();
+    if (length <= 0 || name.substr(length, name.len() - 1) != suffix) return 0;
+    name = name.substr(0, length - 1);
+    return 1;
+  endfunction
 
   `include "pg_tb_flow.svh"
   `include "pg_tests.svh"
 
   always @(posedge clk) begin
     pg_tb_pkg::cycle <= pg_tb_pkg::cycle + 1;
-    if (pg_tb_pkg::cycle >= watchdog_limit && !finished) begin
-      fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, watchdog_limit));
+    if (pg_tb_pkg::cycle >= watchdog_limit * watchdog_scale && !finished) begin
+      fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, watchdog_limit * watchdog_scale));
       finish_test();
     end
   end
@@ -368,6 +381,13 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = 1;
     if ($value$plusargs("MAX_CYCLES=%d", limit)) watchdog_limit = limit;
+    if (take_suffix(test_name, "_fasttck")) begin
+      u_jtag.fix_period(TCK_FAST_NS);
+    end else if (take_suffix(test_name, "_slowtck")) begin
+      u_jtag.fix_period(TCK_SLOW_NS);
+      watchdog_scale = TCK_SLOW_NS / TCK_FAST_NS;
+    end
+    if (u_jtag.fixed_half > 0ns) $display("TCK period fixed at %0t", 2 * u_jtag.fixed_half);
     clear_observed();
     setup_environment();
     $display("test %s, seed %0d, %0d cores, %0d units, %0d registers, unit_ops 'h%0h", test_name, test_seed,

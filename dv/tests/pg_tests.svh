@@ -39,6 +39,8 @@
   `include "test_debug_common.svh"
   `include "test_debug.svh"
   `include "test_host_halt.svh"
+  `include "test_xfer_abort.svh"
+  `include "test_firewall_walk.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -125,6 +127,10 @@
   `PG_TEST(jtag_reset_debug_access)
   `PG_TEST(debug_rst_n)
   `PG_TEST(host_halt_start)
+  `PG_TEST(xfer_abort_barrier)
+  `PG_TEST(xfer_abort_master)
+  `PG_TEST(xfer_abort_burst)
+  `PG_TEST(firewall_walk)
 
   task automatic run_test(string name);
     #1;

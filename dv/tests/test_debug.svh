@@ -156,8 +156,9 @@
     dbg_bp_write(0, 3, dbg_at_spin + 1, 0);
     dbg_check_breakpoints(0, "before boot");
 
-    // register access and stepping are refused while boot runs; a slow memory keeps it running
-    u_mem.set_latency(2000, 2400);
+    // register access and stepping are refused while boot runs; a slow memory keeps it running,
+    // slower still when TCK is slow
+    u_mem.set_latency(2000 * u_jtag.rate_scale(), 2400 * u_jtag.rate_scale());
     debug_boot_start();
     dbg_expect_error(`PG_DBG_OP_REG_READ, dbg_reg_addr(0, `PG_DBG_SPACE_GPR, 1), 32'h0, "REG_READ while boot runs");
     dbg_expect_error(`PG_DBG_OP_REG_WRITE, dbg_reg_addr(0, `PG_DBG_SPACE_GPR, 1), 32'h5, "REG_WRITE while boot runs");
@@ -333,7 +334,7 @@
     check(captured.status != `PG_DBG_BUSY, "captures still BUSY 40 scans after the TAP reset");
     // Capture-DR comes two and a half TCK periods after the scan starts, so two are a safe margin
     check(dbg_read_answered_cycle != 0 &&
-          dbg_read_answered_cycle < dbg_last_capture_cycle + longint'(4 * u_jtag.tck_half / 2.5ns),
+          dbg_read_answered_cycle < dbg_last_capture_cycle + longint'(4 * u_jtag.half() / 2.5ns),
           $sformatf("capture of the scan from cycle %0d not BUSY while the aborted read was still owed (answered at %0d)",
                     dbg_last_capture_cycle, dbg_read_answered_cycle));
     check(busy_scans > 0, "no BUSY capture after the TAP reset while the aborted read was owed");

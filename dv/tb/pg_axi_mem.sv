@@ -72,6 +72,7 @@ module pg_axi_mem #(
     bit [ID_W-1:0]   id;
     bit [1:0]        resp;
     longint unsigned due;
+    bit              slow;
   } bresp_t;
 
   // storage and error lines, by 16-byte line
@@ -86,6 +87,11 @@ module pg_axi_mem #(
   longint unsigned slow_answered = 0;
   bit [ID_W-1:0]   slow_id = '0;
   int unsigned     slow_tag = '1;
+
+  // the same for the write response of a burst that starts on a slow write line
+  int unsigned     slow_write_lines[bit [27:0]];
+  longint unsigned slow_write_accepted = 0;
+  longint unsigned slow_write_answered = 0;
 
   // settings: ready (AW, W, AR) or valid (B, R) chance per cycle in percent
   int unsigned channel_percent[5] = '{100, 100, 100, 100, 100};
@@ -160,7 +166,14 @@ module pg_axi_mem #(
     slow_tag = '1;
   endfunction
 
+  function automatic void set_slow_write_once(bit [31:0] addr, int unsigned extra_cycles);
+    slow_write_lines[addr[31:4]] = extra_cycles;
+    slow_write_accepted = 0;
+    slow_write_answered = 0;
+  endfunction
+
   function automatic void clear_slow_lines();
+    slow_write_lines.delete();
     slow_lines.delete();
     slow_tag = '1;
   endfunction
@@ -275,6 +288,12 @@ module pg_axi_mem #(
       response.id = burst.id;
       response.resp = resp;
       response.due = response_due();
+      response.slow = slow_write_lines.exists(burst.addr[31:4]);
+      if (response.slow) begin
+        response.due += slow_write_lines[burst.addr[31:4]];
+        slow_write_lines.delete(burst.addr[31:4]);
+        slow_write_accepted = pg_tb_pkg::cycle;
+      end
       b_queue.push_back(response);
     end
   endfunction
@@ -388,6 +407,7 @@ module pg_axi_mem #(
       // write response
       presenting_b = s_axi_bvalid;
       if (s_axi_bvalid && s_axi_bready === 1'b1) begin
+        if (b_queue[0].slow) slow_write_answered = pg_tb_pkg::cycle;
         void'(b_queue.pop_front());
         presenting_b = 0;
       end

@@ -41,6 +41,8 @@
   `include "test_host_halt.svh"
   `include "test_xfer_abort.svh"
   `include "test_firewall_walk.svh"
+  `include "test_mfsr_cycle.svh"
+  `include "test_reset_domains.svh"
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
   // into that process's function, and one function for the whole suite is more than the
@@ -131,6 +133,8 @@
   `PG_TEST(xfer_abort_master)
   `PG_TEST(xfer_abort_burst)
   `PG_TEST(firewall_walk)
+  `PG_TEST(mfsr_cycle_split)
+  `PG_TEST(reset_domains)
 
   task automatic run_test(string name);
     #1;

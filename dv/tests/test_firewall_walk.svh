@@ -188,6 +188,73 @@
     end
   endtask
 
+  // core 0's repair port in a transfer that the host starts, with the host's rights: one
+  // transfer per 16-byte beat of the register block whose four words are all in the walk, then
+  // a bundle pair into core 0's program TCM, a data TCM line and a defect record line. A
+  // refused beat stops the transfer with DECERR at the beat's address
+  task automatic walk_xfer_beat(bit [31:0] dest, bit [31:0] words[4], bit allowed, string what, output bit ok);
+    bit [31:0] source;
+    bit [31:0] descriptor;
+    bit [31:0] status;
+    bit [31:0] value;
+    longint unsigned start;
+    source = SCRATCH_AREA + 32'h900;
+    descriptor = SCRATCH_AREA + 32'h800;
+    for (int word = 0; word < 4; word++) ext_write32(source + 32'(4 * word), words[word]);
+    ext_write32(descriptor, source);
+    ext_write32(descriptor + 4, dest);
+    ext_write32(descriptor + 8, 32'd16);
+    ext_write32(descriptor + 12, 32'h0);
+    reg_write(xfer_reg(0, `PG_XFER_DESC), descriptor);
+    reg_write(xfer_reg(0, `PG_XFER_CTRL), 32'h1);
+    start = pg_tb_pkg::cycle;
+    status = 32'h1;
+    while (status[0] && pg_tb_pkg::cycle - start < 20000) reg_read(xfer_reg(0, `PG_XFER_STATUS), status);
+    ok = !status[0];
+    check(ok, $sformatf("%s: transfer still busy, STATUS 0x%02h", what, status));
+    if (!ok) return;
+    if (allowed) begin
+      check(status[2:1] == 2'b01, $sformatf("%s: STATUS 0x%02h, the host's rights accept the beat", what, status));
+      walk_check_log(1'b0, 8, dest, what);
+    end else begin
+      check(status[2:1] == 2'b10 && status[5:4] == RESP_DECERR_CODE,
+            $sformatf("%s: STATUS 0x%02h, expected ERROR with DECERR for a refused beat", what, status));
+      reg_read(xfer_reg(0, `PG_XFER_ERR_ADDR), value);
+      check(value == dest, $sformatf("%s: ERR_ADDR 0x%08h, expected the beat at 0x%08h", what, value, dest));
+      walk_check_log(1'b1, 8, dest, what);
+    end
+    reg_write(`PG_REG_IRQ_STATUS, 32'h20);
+  endtask
+
+  task automatic walk_xfer(string when);
+    int beats[int];
+    foreach (walk_regs[index]) begin
+      int beat;
+      beat = walk_regs[index].offset & ~'hF;
+      beats[beat] = beats.exists(beat) ? beats[beat] + 1 : 1;
+    end
+    foreach (beats[beat]) begin
+      bit [31:0] words[4];
+      bit allowed;
+      bit ok;
+      bit [1:0] resp;
+      if (beats[beat] != 4) continue;
+      allowed = 1'b1;
+      foreach (walk_regs[index]) begin
+        walk_reg_t entry;
+        bit [31:0] value;
+        entry = walk_regs[index];
+        if ((entry.offset & ~'hF) != beat) continue;
+        u_host.read32(32'(entry.offset), value, resp);
+        words[(entry.offset >> 2) & 3] = walk_value(entry, value);
+        if (!walk_allowed(WALK_HOST, entry, 1'b0, 8'hFF)) allowed = 1'b0;
+      end
+      walk_xfer_beat(`PG_ADDR_CSR_BASE + 32'(beat), words, allowed,
+                     $sformatf("repair port 0 with the host's rights, %s, beat 0x%04h", when, beat), ok);
+      if (!ok) return;
+    end
+  endtask
+
   // core 0 loads every register and halts, then stores into every register and halts
   function automatic pg_program build_walk_lsu(output int store_entry);
     pg_program prog;
@@ -257,6 +324,17 @@
                                           NUM_CORES));
     dbg_open(ok);
     if (ok) walk_debug(1'b0, all_halted, "no boot, cores halted");
+    walk_xfer("no boot, cores halted");
+    begin
+      bit [31:0] words[4];
+      words = '{32'h0, 32'h0, 32'h0, 32'h0};
+      walk_xfer_beat(`PG_ADDR_PTCM_BASE + 32'h40, words, 1'b1, "repair port 0 with the host's rights, low half of bundle 2 of core 0", ok);
+      walk_xfer_beat(`PG_ADDR_PTCM_BASE + 32'h50, words, 1'b1, "repair port 0 with the host's rights, high half of bundle 2 of core 0", ok);
+      walk_xfer_beat(`PG_ADDR_DTCM_BASE + (32'(NUM_CORES - 1) << `PG_WINDOW_SHIFT) + 32'h3000, words, 1'b1,
+                     "repair port 0 with the host's rights, data TCM line of the last core", ok);
+      walk_xfer_beat(`PG_ADDR_DTCM_BASE + (32'(NUM_CORES - 1) << `PG_WINDOW_SHIFT) + 32'hFF80, words, 1'b1,
+                     "repair port 0 with the host's rights, defect record line of the last core", ok);
+    end
 
     // during a boot kept long by slow external memory
     one_task_per_core();

@@ -29,23 +29,23 @@
 
   // every bundle of the long task writes a distinct value, so a bundle that was never loaded
   // differs from its image
-  function automatic pg_program build_abort_long(int task_index, int bundles);
+  function automatic pg_program build_abort_long(int task_index, int bundles, int first_value);
     pg_program prog;
     prog = new(views[task_index]);
     prog.load_constant(3, SCRATCH_AREA + SCRATCH_STRIDE * task_index);
-    while (prog.size() < bundles - 4) prog.put(prog.size(), 0, enc_movi(1, 16'h1000 + prog.size()));
+    while (prog.size() < bundles - 4) prog.put(prog.size(), 0, enc_movi(1, first_value + prog.size()));
     void'(prog.add1(enc_stw(1, 3, 0)));
     prog.finish();
     return prog;
   endfunction
 
   // task 0 is the long one, the others are short, and the last core is the spare
-  function automatic void abort_tasks(int long_bundles, int long_words, int task1_words);
+  function automatic void abort_tasks(int long_bundles, int long_words, int task1_words, int first_value = 'h1000);
     images.delete();
     for (int task_index = 0; task_index < NUM_CORES - 1; task_index++) begin
       pg_task_image image;
       image = new(task_index);
-      if (task_index == 0 && long_bundles > 0) image.take(build_abort_long(0, long_bundles));
+      if (task_index == 0 && long_bundles > 0) image.take(build_abort_long(0, long_bundles, first_value));
       else image.take(build_repair_task(task_index, task_index, 1'b0));
       fill_data(image, task_index == 0 ? long_words : (task_index == 1 ? task1_words : 16), 32'h6100 + task_index);
       image.req[3] = 1'b1;
@@ -97,33 +97,6 @@
         words.push_back(value);
       end
   endtask
-
-  // a known pattern into bundles of a halted core's program TCM, by a transfer the host starts
-  localparam bit [31:0] ABORT_PATTERN = 32'hA5C3_0000;
-
-  task automatic abort_prefill_bundles(int core, int first, int count);
-    bit [31:0] source;
-    bit [31:0] descriptor;
-    bit [31:0] status;
-    longint unsigned start;
-    source = SCRATCH_AREA + 32'h800;
-    descriptor = SCRATCH_AREA + 32'h700;
-    for (int word = 0; word < 8 * count; word++) ext_write32(source + 32'(4 * word), ABORT_PATTERN + 32'(word));
-    ext_write32(descriptor, source);
-    ext_write32(descriptor + 4, `PG_ADDR_PTCM_BASE + (32'(core) << `PG_WINDOW_SHIFT) + 32'(32 * first));
-    ext_write32(descriptor + 8, 32'(32 * count));
-    ext_write32(descriptor + 12, 32'h0);
-    reg_write(xfer_reg(core, `PG_XFER_DESC), descriptor);
-    reg_write(xfer_reg(core, `PG_XFER_CTRL), 32'h1);
-    start = pg_tb_pkg::cycle;
-    status = 32'h1;
-    while (status[0] && pg_tb_pkg::cycle - start < 50000) reg_read(xfer_reg(core, `PG_XFER_STATUS), status);
-    check(status[1:0] == 2'b10, $sformatf("pattern transfer into core %0d's program TCM: STATUS 0x%02h", core, status));
-  endtask
-
-  function automatic bit [31:0] abort_pattern_word(int index);
-    return ABORT_PATTERN + 32'(8 * (index / NUM_UNITS) + index % NUM_UNITS);
-  endfunction
 
   // data TCM words from the image's destination by backdoor
   function automatic void abort_dtcm_words(int core, int offset, int count, output logic [31:0] words[$]);
@@ -220,11 +193,23 @@
       logic [31:0] at_global[$];
       logic [31:0] at_end[$];
       bit [31:0] barrier_end;
+      bundle_t earlier[$];
+
+      // a first boot leaves core 0's program TCM with other values, which rst_n keeps
+      earlier.delete();
+      if (round == 0) begin
+        repair_setup();
+        abort_tasks(ABORT_LONG_BUNDLES, 16, 16, 'h2000);
+        for (int bundle = last_burst; bundle < images[0].bundles.size(); bundle++)
+          earlier.push_back(images[0].bundles[bundle]);
+        repair_boot(CFG_REBIND);
+        repair_wait_done(ok);
+        if (!ok) return;
+      end
+
       repair_setup();
       abort_tasks(ABORT_LONG_BUNDLES, 16, 16);
       abort_clear_monitor();
-      reset_cluster();
-      abort_prefill_bundles(0, last_burst, images[0].bundles.size() - last_burst);
       u_mem.set_backpressure(25);
       u_mem.set_latency(2, 12);
       u_mem.set_slow_line_once(slow_line, 40000);
@@ -264,9 +249,9 @@
         check(at_end[index] === at_global[index],
               $sformatf("core 0 bundle %0d slot %0d changed after the abort completed: 0x%08h, then 0x%08h", bundle,
                         index % NUM_UNITS, at_global[index], at_end[index]));
-        check(at_end[index] === abort_pattern_word(index),
-              $sformatf("core 0 bundle %0d slot %0d holds 0x%08h (image 0x%08h), expected the pattern 0x%08h left by the dropped read",
-                        bundle, index % NUM_UNITS, at_end[index], image_word, abort_pattern_word(index)));
+        check(at_end[index] === earlier[index/NUM_UNITS][32*(index%NUM_UNITS)+:32],
+              $sformatf("core 0 bundle %0d slot %0d holds 0x%08h (image 0x%08h), expected 0x%08h of the boot before, because the read was dropped",
+                        bundle, index % NUM_UNITS, at_end[index], image_word, earlier[index/NUM_UNITS][32*(index%NUM_UNITS)+:32]));
       end
       abort_check_xfer(0, 32'h0, "core stopped at the barrier");
       repair_check_release();

@@ -347,6 +347,7 @@
     longint unsigned burst_done;
     int offsets[$];
     int first_beat;
+    int cut_bursts;
     watchdog_limit = 3_000_000;
     if (NUM_CORES < 3) begin
       fail("the case needs a stopped core, a master and a spare");
@@ -374,6 +375,7 @@
     repair_check_release();
     repair_compare();
 
+    cut_bursts = 0;
     foreach (offsets[point]) begin
       int written;
       logic [31:0] at_global[$];
@@ -401,11 +403,17 @@
       check(written / 4 <= abort_read_beats[0].size() - first_beat,
             $sformatf("barrier at +%0d: %0d beats in the data TCM, %0d read", offsets[point], written / 4,
                       abort_read_beats[0].size() - first_beat));
-      note($sformatf("barrier at +%0d: %0d of %0d data words loaded", offsets[point], written, ABORT_BURST_WORDS));
+      note($sformatf("barrier at +%0d: %0d of %0d data words loaded, %0d beats into a burst", offsets[point], written,
+                     ABORT_BURST_WORDS, written / 4 % 16));
+      if (written / 4 % 16 != 0) cut_bursts++;
       abort_check_xfer(0, 32'h0, $sformatf("barrier at +%0d", offsets[point]));
       repair_check_release();
       repair_compare();
     end
+
+    // the controller writes 16-beat bursts from the image's 4 KB aligned start, so a count of
+    // beats that is not a multiple of 16 shows a burst cut after its first beat
+    check(cut_bursts > 0, "no barrier point fell inside a write burst, the sweep needs moving");
 
     // main reset at the same point in the data load
     repair_setup();

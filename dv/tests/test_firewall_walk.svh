@@ -216,6 +216,7 @@
     if (allowed) begin
       check(status[2:1] == 2'b01, $sformatf("%s: STATUS 0x%02h, the host's rights accept the beat", what, status));
       walk_check_log(1'b0, 8, dest, what);
+      if (status[2]) reg_write(`PG_REG_FW_INFO, 32'h8000_0000);
     end else begin
       check(status[2:1] == 2'b10 && status[5:4] == RESP_DECERR_CODE,
             $sformatf("%s: STATUS 0x%02h, expected ERROR with DECERR for a refused beat", what, status));
@@ -223,7 +224,7 @@
       check(value == dest, $sformatf("%s: ERR_ADDR 0x%08h, expected the beat at 0x%08h", what, value, dest));
       walk_check_log(1'b1, 8, dest, what);
     end
-    reg_write(`PG_REG_IRQ_STATUS, 32'h20);
+    reg_write(`PG_REG_IRQ_STATUS, 32'h60);
   endtask
 
   task automatic walk_xfer(string when);

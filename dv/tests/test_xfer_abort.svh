@@ -7,10 +7,12 @@
   localparam int ABORT_LONG_BUNDLES = 200;
   localparam int ABORT_BURST_WORDS = 2048;
   localparam int ABORT_BURST_INDEX = 10;
+  localparam int WATCHDOG_WAIT = 6000;
 
   // read beats taken by each repair port, with their cycles
   longint unsigned abort_read_beats[8][$];
   longint unsigned abort_first_ar[8];
+  int abort_later_ars[8];
 
   always @(posedge clk) begin
     if (rst_n === 1'b1 && axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid >= 5'd8 && axi_rid < 5'd16)
@@ -18,12 +20,16 @@
     if (rst_n === 1'b1 && axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_arid >= 5'd8 && axi_arid < 5'd16 &&
         abort_first_ar[axi_arid-8] == 0 && u_mem.slow_accepted != 0 && pg_tb_pkg::cycle > u_mem.slow_accepted)
       abort_first_ar[axi_arid-8] = pg_tb_pkg::cycle;
+    if (rst_n === 1'b1 && axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_arid >= 5'd8 && axi_arid < 5'd16 &&
+        u_mem.slow_accepted != 0 && pg_tb_pkg::cycle > u_mem.slow_accepted)
+      abort_later_ars[axi_arid-8]++;
   end
 
   function automatic void abort_clear_monitor();
     for (int port = 0; port < 8; port++) begin
       abort_read_beats[port].delete();
       abort_first_ar[port] = 0;
+      abort_later_ars[port] = 0;
     end
   endfunction
 
@@ -299,8 +305,15 @@
               $sformatf("the master's read of the slow line was not seen (id %0d)", u_mem.slow_id));
         if (u_mem.slow_accepted == 0) return;
       end
+      begin
+        bit [31:0] coord;
+        repeat (WATCHDOG_WAIT) @(posedge clk);
+        reg_read(`PG_REG_COORD, coord);
+        note($sformatf("%0d cycles after the slow read: COORD 0x%04h, %0d later reads of the master", WATCHDOG_WAIT, coord,
+                       abort_later_ars[0]));
+      end
       if (round == 1) begin
-        repeat (8000) @(posedge clk);
+        repeat (8000 - WATCHDOG_WAIT) @(posedge clk);
         check(u_mem.slow_answered == 0, "the slow read was answered before the reset");
         abort_reset_now("while the revoked master's transfer waits for its read data");
         abort_clean_boot(0, 16, 128);

@@ -129,8 +129,10 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | mutants of the front end and the self-test | out of CI in this state. M62 is proved equivalent on the core, but the proof of M61 (forward selects of test-mode packets that no observation depends on) on the core did not finish within 1,800 s, because its differences stay hidden only while no load is in flight, so the load-store unit must stay in the proof. The proof of M25 on the front end with the program TCM's memory cut out did not finish within 1,800 s either. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
+| transfers started by the host | a transfer that the host starts through XFER_k is refused (DECERR) on register beats with a writable register, on a halted core's program TCM and on another core's defect record, although the specification gives it the host's rights (`firewall_walk` at default and minimal) |
+| watchdog and accepted reads | a repair master whose read has been accepted by the AXI4 subordinate and waits 20,000 cycles for its data is not revoked at a WATCHDOG_LIMIT of 3,000, while the specification counts as progress only a request that waits at the AXI4 manager under backpressure (`xfer_abort_master`) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
-| delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
+| delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle, one more than the bundle's first issue cycle, in both router modes (`mfsr_cycle_split` at the four builds) |
 | testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` and `smoke` pass, but its full set of coverage runs has not been made. `make test-verilator` still builds at Verilator's -Os |
 | line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet. `make coverage` is not part of `make ci`, because it misses the target and would take about as long again as the rest of CI |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |

@@ -438,31 +438,31 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``reset_domains`` (``reset_clk_domain``, ``reset_tap_domain``)
      - each reset alone while the cores store to external memory and the host reads and writes registers: a Test-Logic-Reset through ``jtag_tms`` while a debug MEM_READ waits 3,000 cycles for its data (nothing aborted, the next DEBUG scan captures the read's word), ``jtag_trst_n`` once a debug MEM_WRITE has reached external memory and waits 3,000 cycles for its response (the word lands, captures BUSY until the response is dropped, then OK with OP 0, and an IDCODE shift from the first TCK cycle after the reset), with every host access beside them answered and the cores' results equal to the model's. Then ``rst_n`` while a host window write waits for its response and an IDCODE shift runs: both ready signals low at the first edge after release, a host read and write made during the reset taken at the second edge, the shift's IDCODE intact, and a following boot compared with the model
      -
-     - STATUS_RESET_DOMAINS
+     - passes at the four builds
    * - ``xfer_abort_barrier``
      - core 0's last program burst waits 40,000 cycles for its read data at 25% ready on every AXI channel, past a BARRIER_LIMIT of 20,000. The read is accepted before the barrier and answered before the global phase starts, core 0's program TCM keeps what a boot before had left in that burst's bundles (read at the start of the global phase and after release), XFER_0 STATUS shows ABORTED alone with ERR_ADDR kept, no other controller is aborted, task 0 runs on the spare and every result equals the model's. A second round asserts ``rst_n`` 2,000 cycles after the barrier while the read is owed, reads XFER_0 STATUS in the first cycle after release, and boots again
      - transfer abort
-     - STATUS_ABORT_BARRIER
+     - known failure at default: the stopped core's transfer is not aborted, so the global phase starts while its read is owed and XFER_0 stays BUSY
    * - ``xfer_abort_master``
      - task 1's local load gets SLVERR (XFER_1 shows ERROR, SLVERR and the failing address), master core 0 loads task 1 into the spare, and its read of the second data burst waits 20,000 cycles with WATCHDOG_LIMIT at 3,000. Core 2's first read as the new master comes after the owed read was answered, the spare's data TCM holds nothing of the dropped burst before the new master reloads it, XFER_0 shows ABORTED, and the results equal the model's. A second round asserts ``rst_n`` while the revoked master's read is owed
      - transfer abort, DR-9
-     - STATUS_ABORT_MASTER
+     - known failure at default: the master is still master 6,000 cycles after its last read was accepted, so no re-election follows. The specification counts as progress only a request that waits at the AXI4 manager under backpressure, not a read that waits for its data
    * - ``xfer_abort_burst``
      - with every ready high and a fixed latency, a first boot measures when core 0 has read the eleventh 16-beat burst of its 8 KB data image, and eight boots place the barrier 0 to 28 cycles after it, so that it falls into write bursts into the data TCM. Each time the data TCM holds whole beats of the image followed by zero, nothing changes there after the global phase starts, and XFER_0 shows ABORTED. A count of beats that is not a multiple of 16 shows a burst cut after its first beat, and at least one point must give one. A last boot asserts ``rst_n`` at that point of the load
      - transfer abort
-     - STATUS_ABORT_BURST
+     - known failure at default: the stopped core's transfer is not aborted and writes its data TCM after the global phase started
    * - ``mfsr_cycle_split``
      - unit 1's ALU planted and marked faulty, two MFSR of CYCLE in one bundle (slots 0 and 1), in a full bundle and with idle units, in both router modes. The MFSR of slot 1, delayed or rerouted, returns the count of the MFSR in slot 0, and an MFSR in the next bundle returns that count plus the bundle's issue cycles (two for a split, one otherwise). REROUTES and FALLBACK_CYCLES from the router rules. The model has no cycle counter, so no count comes from it
      - MFSR of a split bundle
-     - STATUS_MFSR
+     - known failure at the four builds: the delayed MFSR returns the count of its own issue cycle, one more than the undelayed one. The rerouted MFSR returns the same count
    * - ``firewall_walk``
      - every register of the map in the interface tables (UNIT_OPS, TASK, REMAP, TASK_STATE, CORE, XFER and REPAIR blocks of every built core, IRQ_ROUTE, IRQ_PENDING and five unused offsets) read and written back from the host with no boot and the cores halted, during a boot and while the cores run, from the debug module with the cores halted, from core 0's repair port in transfers that the host starts (one 16-byte beat each, with the host's rights), and from core 0's load-store port (every load taken, every store refused). Each outcome, FW_ADDR, FW_INFO, IRQ_STATUS bit 6 and the transfer STATUS against the access-rights table as written into the test. Also transfers from the repair port into core 0's program TCM and another core's data TCM and defect record. A repair port with privilege of its own and the master are not walked, because the testbench cannot drive them outside the boot steps
      - access rights
-     - STATUS_WALK
+     - known failure at default and minimal: the transfers started by the host are refused (DECERR) on every register beat with a writable register, on core 0's program TCM and on the defect record, and taken on RO beats and the data TCM line. The host, debug module and load-store port walks pass
    * - ``debug_halt_step``, ``jtag_reset_debug_access``, ``debug_rst_n``, ``core_debug``, ``debug_bringup``, ``host_halt_start``, ``jtag``, each with ``_fasttck`` and ``_slowtck``
      - the same tests with the probe's TCK period fixed at 10 ns (four ``clk`` periods) and at 100 ns. ``debug_halt_step`` scales the memory latency that keeps its boot running with the TCK period, and the slow runs scale the cycle watchdog by ten
      - TCK rate
-     - STATUS_TCK
+     - the 14 runs pass at default
 
 Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). The stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
 

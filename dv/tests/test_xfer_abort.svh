@@ -246,6 +246,10 @@
       abort_read_bundles(0, last_burst, images[0].bundles.size() - last_burst, at_global);
       repair_wait_done(ok);
       if (!ok) return;
+
+      // the dropped data may only arrive after release, so the bundles are read again after it
+      while (u_mem.slow_answered == 0 && pg_tb_pkg::cycle - u_mem.slow_accepted < 100000) @(posedge clk);
+      repeat (200) @(posedge clk);
       abort_read_bundles(0, last_burst, images[0].bundles.size() - last_burst, at_end);
       foreach (at_end[index]) begin
         int bundle;

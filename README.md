@@ -128,7 +128,7 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
 | mutants of the front end and the self-test | out of CI in this state. M62 is proved equivalent on the core, but the proof of M61 (forward selects of test-mode packets that no observation depends on) on the core did not finish within 1,800 s, because its differences stay hidden only while no load is in flight, so the load-store unit must stay in the proof. The proof of M25 on the front end with the program TCM's memory cut out did not finish within 1,800 s either. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
 | CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts |
-| transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
+| transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land (`xfer_abort_barrier`, `xfer_abort_burst`) |
 | transfers started by the host | a transfer that the host starts through XFER_k is refused (DECERR) on register beats with a writable register, on a halted core's program TCM and on another core's defect record, although the specification gives it the host's rights (`firewall_walk` at default and minimal) |
 | watchdog and accepted reads | a repair master whose read has been accepted by the AXI4 subordinate and waits 20,000 cycles for its data is not revoked at a WATCHDOG_LIMIT of 3,000, while the specification counts as progress only a request that waits at the AXI4 manager under backpressure (`xfer_abort_master`) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

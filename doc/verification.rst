@@ -456,7 +456,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - MFSR of a split bundle
      - known failure at the four builds: the delayed MFSR returns the count of its own issue cycle, one more than the undelayed one. The rerouted MFSR returns the same count
    * - ``firewall_walk``
-     - every register of the map in the interface tables (UNIT_OPS, TASK, REMAP, TASK_STATE, CORE, XFER and REPAIR blocks of every built core, IRQ_ROUTE, IRQ_PENDING and five unused offsets) read and written back from the host with no boot and the cores halted, during a boot and while the cores run, from the debug module with the cores halted, from core 0's repair port in transfers that the host starts (one 16-byte beat each, with the host's rights), and from core 0's load-store port (every load taken, every store refused). Each outcome, FW_ADDR, FW_INFO, IRQ_STATUS bit 6 and the transfer STATUS against the access-rights table as written into the test. Also transfers from the repair port into core 0's program TCM and another core's data TCM and defect record. A repair port with privilege of its own and the master are not walked, because the testbench cannot drive them outside the boot steps
+     - every register of the map in the interface tables (UNIT_OPS, TASK, REMAP, TASK_STATE, CORE, XFER and REPAIR blocks of every built core, IRQ_ROUTE, IRQ_PENDING and five unused offsets) read and written back from the host with no boot and the cores halted, during a boot and while the cores run, from the debug module with the cores halted and while they run, from core 0's repair port in transfers that the host starts (one 16-byte beat each, with the host's rights), and from core 0's load-store port (every load taken, every store refused). Each outcome, FW_ADDR, FW_INFO, IRQ_STATUS bit 6 and the transfer STATUS against the access-rights table as written into the test. Also transfers from the repair port into core 0's program TCM and another core's data TCM and defect record. A repair port with privilege of its own and the master are not walked, because the testbench cannot drive them outside the boot steps
      - access rights
      - known failure at default and minimal: the transfers started by the host are refused (DECERR) on every register beat with a writable register, on core 0's program TCM and on the defect record, and taken on RO beats and the data TCM line. The host, debug module and load-store port walks pass
    * - ``debug_halt_step``, ``jtag_reset_debug_access``, ``debug_rst_n``, ``core_debug``, ``debug_bringup``, ``host_halt_start``, ``jtag``, each with ``_fasttck`` and ``_slowtck``

@@ -49,7 +49,7 @@ dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed
 # make starts the runs in this order, so that no long run is left to the end: the largest configuration
 # first and, within one, the runs that took longest (a random initial state, repeated boots with self-test)
 DV_CONFIG_ORDER := maximal default hetero minimal
-DV_LONG_RUNS := smoke reset firewall boot_reset_repair selftest_mux_path boot_axi_errors axi_err \
+DV_LONG_RUNS := debug_halt_step_slowtck reset_domains firewall_walk smoke reset firewall boot_reset_repair selftest_mux_path boot_axi_errors axi_err \
   boot_diagnosis_incomplete selftest_operator r2_merge_ext boot_guard_declined boot_one_fault_each boot_no_candidate \
   r2_default_mix r2_pred_forward boot_cycles r2_uninit_store mutant_regs boot_master_stall dr1_write_port \
   dr18_mac_chain boot_master_failure selftest_clean random3 random2 random1 router_reroute host fwd

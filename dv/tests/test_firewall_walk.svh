@@ -1,9 +1,10 @@
-  // Every register of the map read and written from the host, the debug module and a core's
-  // load-store port, each outcome against the access-rights table as written below. The host
-  // walks with no boot running and the cores halted, during boot, and while the cores run; the
-  // debug module with the cores halted; core 0's load-store port while it runs. A write puts
-  // back what the read returned, and zero into W1S, W1C and WO registers, so an accepted write
-  // changes nothing.
+  // Every register of the map read and written from the host, the debug module, core 0's
+  // repair port and core 0's load-store port, each outcome against the access-rights table as
+  // written below. The host walks with no boot running and the cores halted, during boot, and
+  // while the cores run; the debug module with the cores halted and while they run; the repair
+  // port in transfers that the host starts; the load-store port while its core runs. A write
+  // puts back what the read returned, and zero into W1S, W1C and WO registers, so an accepted
+  // write changes nothing.
 
   localparam int WALK_RO = 0;
   localparam int WALK_RW = 1;
@@ -354,6 +355,7 @@
     wait_boot_done(ok);
     if (!ok) return;
     walk_host(1'b0, 8'h00, "cores running", refused);
+    walk_debug(1'b0, 8'h00, "cores running");
 
     // core 0's load-store port: every load answered, every store refused
     setup_environment();

@@ -448,7 +448,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - transfer abort, DR-9
      - known failure at default: the master is still master 6,000 cycles after its last read was accepted, so no re-election follows. The specification counts as progress only a request that waits at the AXI4 manager under backpressure, not a read that waits for its data
    * - ``xfer_abort_burst``
-     - with every ready high and a fixed latency, a first boot measures when core 0 has read the eleventh 16-beat burst of its 8 KB data image, and eight boots place the barrier 0 to 28 cycles after it, so that it falls into write bursts into the data TCM. Each time the data TCM holds whole beats of the image followed by zero, nothing changes there after the global phase starts, and XFER_0 shows ABORTED. A count of beats that is not a multiple of 16 shows a burst cut after its first beat, and at least one point must give one. A last boot asserts ``rst_n`` at that point of the load
+     - with every ready high and a fixed latency, a first boot measures when core 0 has read the eleventh 16-beat burst of its 8 KB data image, and eight boots place the barrier 0 to 28 cycles after it, so that it falls into write bursts into the data TCM. Each time the data TCM holds whole beats of the image followed by zero, nothing changes there after the global phase starts, and XFER_0 shows ABORTED. With whole 16-beat bursts from the image's aligned start, a count of beats that is not a multiple of 16 shows a burst cut after its first beat, and at least one point must give one. A last boot asserts ``rst_n`` at that point of the load
      - transfer abort
      - known failure at default: the stopped core's transfer is not aborted and writes its data TCM after the global phase started
    * - ``mfsr_cycle_split``

@@ -428,8 +428,8 @@
       repair_compare();
     end
 
-    // the controller writes 16-beat bursts from the image's 4 KB aligned start, so a count of
-    // beats that is not a multiple of 16 shows a burst cut after its first beat
+    // a count of beats that is not a multiple of 16 shows a burst cut after its first beat, as
+    // long as the controller writes whole 16-beat bursts from the image's 4 KB aligned start
     check(cut_bursts > 0, "no barrier point fell inside a write burst, the sweep needs moving");
 
     // main reset at the same point in the data load

@@ -460,7 +460,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - access rights
      - known failure at default and minimal: the transfers started by the host are refused (DECERR) on every register beat with a writable register, on core 0's program TCM and on the defect record, and taken on RO beats and the data TCM line. The host, debug module and load-store port walks pass
    * - ``debug_halt_step``, ``jtag_reset_debug_access``, ``debug_rst_n``, ``core_debug``, ``debug_bringup``, ``host_halt_start``, ``jtag``, each with ``_fasttck`` and ``_slowtck``
-     - the same tests with the probe's TCK period fixed at 10 ns (four ``clk`` periods) and at 100 ns. ``debug_halt_step`` scales the memory latency that keeps its boot running with the TCK period, and the slow runs scale the cycle watchdog by ten
+     - the same tests with the probe's TCK period fixed at 10 ns (four ``clk`` periods) and at 100 ns, which the run name selects (``+TCK_PERIOD_NS`` fixes any other period). ``debug_halt_step`` scales the memory latency that keeps its boot running with the TCK period, and the slow runs scale the cycle watchdog by ten
      - TCK rate
      - the 14 runs pass at default
 

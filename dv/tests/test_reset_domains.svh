@@ -132,6 +132,7 @@
     check(captured.status == `PG_DBG_OK && captured.op == `PG_DBG_OP_MEM_READ && captured.result == 32'hC0DE_0001,
           $sformatf("first capture after the TMS reset: STATUS %0d OP %0d RESULT 0x%08h, expected the read's word",
                     captured.status, captured.op, captured.result));
+    check(busy_scans > 0, "no BUSY capture after the TMS reset while the debug read was still running");
     note($sformatf("TMS reset: %0d BUSY captures before the read's result", busy_scans));
 
     // jtag_trst_n while a debug write waits for its response: the write lands, the captures

@@ -72,12 +72,26 @@ module pg_axi_mem #(
     bit [ID_W-1:0]   id;
     bit [1:0]        resp;
     longint unsigned due;
+    bit              slow;
   } bresp_t;
 
   // storage and error lines, by 16-byte line
   bit [127:0] lines[bit [27:0]];
   bit [1:0]   error_lines[bit [27:0]];
   bit         error_once[bit [27:0]];
+
+  // a read burst that covers a slow line answers that much later, once; the cycles (of this
+  // model's clock count) at which it was accepted and its last beat taken are kept
+  int unsigned     slow_lines[bit [27:0]];
+  longint unsigned slow_accepted = 0;
+  longint unsigned slow_answered = 0;
+  bit [ID_W-1:0]   slow_id = '0;
+  int unsigned     slow_tag = '1;
+
+  // the same for the write response of a burst that starts on a slow write line
+  int unsigned     slow_write_lines[bit [27:0]];
+  longint unsigned slow_write_accepted = 0;
+  longint unsigned slow_write_answered = 0;
 
   // settings: ready (AW, W, AR) or valid (B, R) chance per cycle in percent
   int unsigned channel_percent[5] = '{100, 100, 100, 100, 100};
@@ -143,6 +157,25 @@ module pg_axi_mem #(
   function automatic void set_error_line_once(bit [31:0] addr, bit [1:0] resp);
     error_lines[addr[31:4]] = resp;
     error_once[addr[31:4]] = 1'b1;
+  endfunction
+
+  function automatic void set_slow_line_once(bit [31:0] addr, int unsigned extra_cycles);
+    slow_lines[addr[31:4]] = extra_cycles;
+    slow_accepted = 0;
+    slow_answered = 0;
+    slow_tag = '1;
+  endfunction
+
+  function automatic void set_slow_write_once(bit [31:0] addr, int unsigned extra_cycles);
+    slow_write_lines[addr[31:4]] = extra_cycles;
+    slow_write_accepted = 0;
+    slow_write_answered = 0;
+  endfunction
+
+  function automatic void clear_slow_lines();
+    slow_write_lines.delete();
+    slow_lines.delete();
+    slow_tag = '1;
   endfunction
 
   function automatic void clear_memory();
@@ -255,6 +288,12 @@ module pg_axi_mem #(
       response.id = burst.id;
       response.resp = resp;
       response.due = response_due();
+      response.slow = slow_write_lines.exists(burst.addr[31:4]);
+      if (response.slow) begin
+        response.due += slow_write_lines[burst.addr[31:4]];
+        slow_write_lines.delete(burst.addr[31:4]);
+        slow_write_accepted = pg_tb_pkg::cycle;
+      end
       b_queue.push_back(response);
     end
   endfunction
@@ -368,6 +407,7 @@ module pg_axi_mem #(
       // write response
       presenting_b = s_axi_bvalid;
       if (s_axi_bvalid && s_axi_bready === 1'b1) begin
+        if (b_queue[0].slow) slow_write_answered = pg_tb_pkg::cycle;
         void'(b_queue.pop_front());
         presenting_b = 0;
       end
@@ -400,6 +440,17 @@ module pg_axi_mem #(
         burst.sent = 0;
         burst.due = response_due();
         burst.tag = next_tag++;
+        for (int beat = 0; beat < burst.beats; beat++) begin
+          bit [27:0] line;
+          line = s_axi_araddr[31:4] + 28'(beat);
+          if (slow_lines.exists(line)) begin
+            burst.due += slow_lines[line];
+            slow_lines.delete(line);
+            slow_accepted = pg_tb_pkg::cycle;
+            slow_id = s_axi_arid;
+            slow_tag = burst.tag;
+          end
+        end
         ar_queue.push_back(burst);
         reads_accepted++;
         read_bursts_by_id[s_axi_arid]++;
@@ -413,6 +464,7 @@ module pg_axi_mem #(
         if (index >= 0) begin
           ar_queue[index].sent++;
           if (ar_queue[index].sent == ar_queue[index].beats) begin
+            if (ar_queue[index].tag == slow_tag) slow_answered = pg_tb_pkg::cycle;
             ar_queue.delete(index);
             r_current_tag = -1;
           end

@@ -42,6 +42,10 @@
   `include "test_debug_common.svh"
   `include "test_debug.svh"
   `include "test_host_halt.svh"
+  `include "test_xfer_abort.svh"
+  `include "test_firewall_walk.svh"
+  `include "test_mfsr_cycle.svh"
+  `include "test_reset_domains.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -132,6 +136,12 @@
   `PG_TEST(jtag_reset_debug_access)
   `PG_TEST(debug_rst_n)
   `PG_TEST(host_halt_start)
+  `PG_TEST(xfer_abort_barrier)
+  `PG_TEST(xfer_abort_master)
+  `PG_TEST(xfer_abort_burst)
+  `PG_TEST(firewall_walk)
+  `PG_TEST(mfsr_cycle_split)
+  `PG_TEST(reset_domains)
 `endif
 
   task automatic run_test(string name);

@@ -192,6 +192,27 @@ module pg_debug_checker #(
     else $error("a_bp_reset_clear");
   end
 
+  // exactly one finish for each request, and the acknowledge two cycles after it
+  int finishes;
+  logic req_seen;
+
+  always_ff @(posedge clk) begin
+    req_seen <= req_sync;
+    if (!rst_n || (req_sync && !req_seen)) finishes <= 0;
+    else if (finish) finishes <= finishes + 1;
+  end
+
+  a_one_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) finishes <= 1)
+  else $error("a_one_finish");
+  a_ack_after_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_ack && !$past(command_ack) && $past(rst_n, 2) |-> finishes == 1)
+  else $error("a_ack_after_finish");
+  a_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) finish && req_sync |-> ##2 (command_ack || !req_sync))
+  else $error("a_ack_bound");
+
   c_abort_owed :
   cover property (@(posedge clk) disable iff (!rst_n) state_reg == S_DRAIN && owed > 0);
   c_abort_after_reset :

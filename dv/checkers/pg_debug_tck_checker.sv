@@ -18,6 +18,7 @@ module pg_debug_tck_checker (
 
   localparam logic [1:0] T_IDLE = 2'd0;
   localparam logic [1:0] T_REQUEST = 2'd1;
+  localparam logic [1:0] T_RELEASE = 2'd2;
 
   // jtag_trst_n changes registers between edges, so the first edge after it compares nothing
   logic armed;
@@ -61,6 +62,16 @@ module pg_debug_tck_checker (
       state_reg == T_REQUEST && ack_sync
   ))
   else $error("a_result_at_ack");
+
+  // each phase of the handshake moves on at the first edge that sees the acknowledge change
+  a_req_drops :
+  assert property (@(posedge jtag_tck) disable iff (!jtag_trst_n)
+      state_reg == T_REQUEST && ack_sync |=> !req_reg)
+  else $error("a_req_drops");
+  a_release_ends :
+  assert property (@(posedge jtag_tck) disable iff (!jtag_trst_n)
+      state_reg == T_RELEASE && !ack_sync |=> state_reg == T_IDLE)
+  else $error("a_release_ends");
 
   a_result_not_busy :
   assert property (@(posedge jtag_tck) disable iff (!jtag_trst_n) last_status_reg != `PG_DBG_BUSY)

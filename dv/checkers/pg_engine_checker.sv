@@ -1,7 +1,8 @@
 `include "pg_defs.vh"
 
 module pg_engine_checker #(
-    parameter int IN_DEPTH = 4
+    parameter int IN_DEPTH = 4,
+    parameter int NUM_UNITS = 6
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -30,8 +31,23 @@ module pg_engine_checker #(
     input logic                     out_ready,
     input logic                     tag_push,
     input logic                     tag_ready,
-    input logic                     search_busy
+    input logic                     search_busy,
+    input logic                     emit_step,
+    input logic                     prep_illegal,
+    input logic                     search_failed,
+    input logic [  3*NUM_UNITS-1:0] search_placement,
+    input logic [NUM_UNITS*NUM_UNITS-1:0] prep_cap_stay,
+    input logic [NUM_UNITS*NUM_UNITS-1:0] prep_cap_move,
+    input logic [    NUM_UNITS-1:0] prep_nop,
+    input logic [    NUM_UNITS-1:0] prep_store,
+    input logic [    NUM_UNITS-1:0] prep_node,
+    input logic                     out_push,
+    input logic [NUM_UNITS*`PG_SLOT_W-1:0] out_bundle,
+    input logic                     out_marked,
+    input logic [NUM_UNITS*`PG_SLOT_W-1:0] bundle_reg
 );
+
+  localparam int NU = NUM_UNITS;
 
   // request channel holds its beat until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,6 +104,83 @@ module pg_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !busy && start |=> busy);
   assert property (@(posedge clk) disable iff (!rst_n) !busy && !start && kat_start |=> busy);
 
+  // search result of every bundle: a permutation with the control slot in place, every
+  // operation on a unit that can execute it, stores kept in slot order, and a failed search
+  // leaving the bundle as it was
+  logic placement_ok;
+  logic capable_ok;
+  logic store_order_ok;
+  logic identity;
+  logic out_permuted;
+
+  always_comb begin
+    logic [NU-1:0] seen;
+    seen = '0;
+    placement_ok = 1'b1;
+    capable_ok = 1'b1;
+    store_order_ok = 1'b1;
+    identity = 1'b1;
+    for (int u = 0; u < NU; u++) begin
+      int op;
+      op = int'(search_placement[3*u+:3]);
+      if (op >= NU) placement_ok = 1'b0;
+      else begin
+        seen[op] = 1'b1;
+        if (prep_node[u] && !prep_nop[op] &&
+            (op == u ? !prep_cap_stay[op*NU+u] : !prep_cap_move[op*NU+u]))
+          capable_ok = 1'b0;
+        for (int v = u + 1; v < NU; v++)
+        if (int'(search_placement[3*v+:3]) < NU && prep_store[op] &&
+            prep_store[search_placement[3*v+:3]] && op > int'(search_placement[3*v+:3]))
+          store_order_ok = 1'b0;
+      end
+      if (!prep_node[u] && op != u) placement_ok = 1'b0;
+      if (op != u) identity = 1'b0;
+    end
+    if (seen != '1) placement_ok = 1'b0;
+    out_permuted = 1'b1;
+    for (int u = 0; u < NU; u++) begin
+      int op;
+      op = int'(search_placement[3*u+:3]);
+      if (op < NU && out_bundle[u*`PG_SLOT_W+:`PG_SLOT_W] != bundle_reg[op*`PG_SLOT_W+:`PG_SLOT_W])
+        out_permuted = 1'b0;
+    end
+  end
+
+  wire searched = emit_step && !prep_illegal;
+
+  a_search_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) searched |-> placement_ok)
+  else $error("a_search_permutation");
+  a_search_capable :
+  assert property (@(posedge clk) disable iff (!rst_n) searched && !search_failed |-> capable_ok)
+  else $error("a_search_capable");
+  a_search_store_order :
+  assert property (@(posedge clk) disable iff (!rst_n) searched |-> store_order_ok)
+  else $error("a_search_store_order");
+  a_search_failed_identity :
+  assert property (@(posedge clk) disable iff (!rst_n) searched && search_failed |-> identity)
+  else $error("a_search_failed_identity");
+  a_marked_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push && out_marked |-> out_bundle == bundle_reg)
+  else $error("a_marked_unchanged");
+  a_out_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push && searched |-> out_permuted)
+  else $error("a_out_permutation");
+
+  // a search ends within NU rounds of one start step and at most NU expansions each
+  int search_steps;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !search_busy) search_steps <= 0;
+    else if (step_enable) search_steps <= search_steps + 1;
+  end
+
+  a_search_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) search_steps <= (NU + 1) * (NU + 2))
+  else $error("a_search_bound");
+
+  cover property (@(posedge clk) disable iff (!rst_n) searched && !search_failed && !identity);
+  cover property (@(posedge clk) disable iff (!rst_n) searched && search_failed);
   cover property (@(posedge clk) disable iff (!rst_n) done && !error);
   cover property (@(posedge clk) disable iff (!rst_n) done && error);
   cover property (@(posedge clk) disable iff (!rst_n) int'(credit) == IN_DEPTH);
@@ -95,7 +188,8 @@ module pg_engine_checker #(
 endmodule
 
 bind pg_engine pg_engine_checker #(
-    .IN_DEPTH(IN_DEPTH)
+    .IN_DEPTH (IN_DEPTH),
+    .NUM_UNITS(NUM_UNITS)
 ) u_pg_engine_checker (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -124,5 +218,18 @@ bind pg_engine pg_engine_checker #(
     .out_ready  (out_ready),
     .tag_push   (tag_push),
     .tag_ready  (tag_ready),
-    .search_busy(search_busy)
+    .search_busy(search_busy),
+    .emit_step(emit_step),
+    .prep_illegal(prep_illegal),
+    .search_failed(search_failed),
+    .search_placement(search_placement),
+    .prep_cap_stay(prep_cap_stay),
+    .prep_cap_move(prep_cap_move),
+    .prep_nop(prep_nop),
+    .prep_store(prep_store),
+    .prep_node(prep_node),
+    .out_push(out_push),
+    .out_bundle(out_data[OUT_W-1-:BUNDLE_W]),
+    .out_marked(out_data[0]),
+    .bundle_reg(bundle_reg)
 );

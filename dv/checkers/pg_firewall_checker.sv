@@ -22,7 +22,13 @@ module pg_firewall_checker #(
     input logic                          head_first,
     input logic [(2*NUM_CORES+2)-1:0]    grant,
     input logic                          refused,
-    input logic [        `PG_BUS_AW-1:0] refused_addr
+    input logic [        `PG_BUS_AW-1:0] refused_addr,
+    input logic                          head_error,
+    input logic                          boot_running,
+    input logic [          NUM_CORES-1:0] core_halted,
+    input logic [          NUM_CORES-1:0] rights_local,
+    input logic [          NUM_CORES-1:0] rights_own_ptcm,
+    input logic [          NUM_CORES-1:0] rights_master
 );
 
   localparam int NumTargets = 2 * NUM_CORES + 2;
@@ -80,6 +86,35 @@ module pg_firewall_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) refused |-> head_valid && head_refused && head_first)
   else $error("a_refused_logged initiator %0d", INDEX);
 
+  // no beat of a refused or unmapped request, first or later, is granted to a target
+  a_error_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_error |-> grant == '0)
+  else $error("a_error_not_granted initiator %0d", INDEX);
+
+  // protected regions are written only with the right for them: program TCMs and fault maps
+  // with repair privilege, or by the host and the debug module while the core is halted
+  localparam bit IsHostOrDebug = INDEX >= 2 * NUM_CORES;
+  wire accepted_write = first_beat && s_req_write && !firewall_refused;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_rights
+    localparam logic [15:0] FmapOffset = 16'h1000 + 16'(256 * core);
+    wire halted_free = IsHostOrDebug && core_halted[core] && !boot_running;
+    wire ptcm_right = halted_free || (IsRepair && OwnCore == core && rights_own_ptcm[core]) ||
+        (IsRepair && rights_master[OwnCore]);
+    wire fmap_right = halted_free || (IsRepair && OwnCore == core && rights_local[core]);
+    wire fmap_word = decode_onehot[RegTarget] && offset[15:8] == FmapOffset[15:8] &&
+        (s_req_len != '0 ? offset[7:4] <= 4'h2 :
+         (offset[7:4] < 4'h2 && s_req_wstrb != '0) || (offset[7:4] == 4'h2 && s_req_wstrb[7:0] != '0));
+
+    a_ptcm_right :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accepted_write && decode_onehot[NUM_CORES+core] |-> ptcm_right)
+    else $error("a_ptcm_right initiator %0d core %0d", INDEX, core);
+    a_fmap_right :
+    assert property (@(posedge clk) disable iff (!rst_n) accepted_write && fmap_word |-> fmap_right)
+    else $error("a_fmap_right initiator %0d core %0d", INDEX, core);
+  end
+
   c_refused :
   cover property (@(posedge clk) disable iff (!rst_n) refused);
 
@@ -108,5 +143,11 @@ bind pg_xbar_initiator pg_firewall_checker #(
     .head_first      (head_first),
     .grant           (grant),
     .refused         (refused),
-    .refused_addr    (refused_addr)
+    .refused_addr    (refused_addr),
+    .head_error      (head_error),
+    .boot_running    (boot_running),
+    .core_halted     (core_halted),
+    .rights_local    (rights_local),
+    .rights_own_ptcm (rights_own_ptcm),
+    .rights_master   (rights_master)
 );

@@ -71,6 +71,23 @@ module pg_xbar_checker #(
   logic [`PG_BUS_LEN_W-1:0] tgt_burst_len[NumPorts];
   int tgt_beat[NumPorts];
 
+  // every request beat, kept per initiator until a target takes it, and per request the beats
+  // accepted and delivered, numbered by request
+  typedef struct packed {
+    logic [ReqW-1:0] payload;
+    int request;
+  } beat_t;
+
+  beat_t beat_q[NumPorts][$];
+  int request_count[NumPorts];
+  int answered_count[NumPorts];
+  int beats_of[NumPorts][int];
+  int delivered_of[NumPorts][int];
+  logic [NumPorts-1:0] beat_wrong;
+  logic [NumPorts-1:0] beat_extra;
+  logic [NumPorts-1:0] request_torn;
+  logic [NumPorts-1:0] dropped_not_error;
+
   logic [NumPorts-1:0] rsp_unowed;
   logic [NumPorts-1:0] rsp_last_wrong;
   logic [NumPorts-1:0] burst_split;
@@ -124,8 +141,21 @@ module pg_xbar_checker #(
         tgt_burst_open[port] = 1'b0;
         tgt_beat[port] = 0;
         for (int other = 0; other < NumPorts; other++) at_target[port][other] = 0;
+        beat_q[port].delete();
+        beats_of[port].delete();
+        delivered_of[port].delete();
+        request_count[port] = 0;
+        answered_count[port] = 0;
       end
+      beat_wrong = '0;
+      beat_extra = '0;
+      request_torn = '0;
+      dropped_not_error = '0;
     end else begin
+      beat_wrong = '0;
+      beat_extra = '0;
+      request_torn = '0;
+      dropped_not_error = '0;
       for (int port = 0; port < NumPorts; port++) begin
         int src;
         int dst;
@@ -133,6 +163,17 @@ module pg_xbar_checker #(
         // initiator side
         if (s_rsp_valid[port] && s_rsp_ready[port] && owed_q[port].size() != 0) begin
           if (s_rsp_last[port]) begin
+            int request;
+            request = answered_count[port];
+            if (delivered_of[port].exists(request) && delivered_of[port][request] != 0 &&
+                delivered_of[port][request] != beats_of[port][request])
+              request_torn[port] = 1'b1;
+            if ((!delivered_of[port].exists(request) || delivered_of[port][request] == 0) &&
+                s_rsp_err[port*2+:2] != `PG_RSP_DECERR)
+              dropped_not_error[port] = 1'b1;
+            beats_of[port].delete(request);
+            delivered_of[port].delete(request);
+            answered_count[port] = answered_count[port] + 1;
             void'(owed_q[port].pop_front());
             rsp_beat[port] = 0;
           end else begin
@@ -143,7 +184,20 @@ module pg_xbar_checker #(
           if (!init_burst_open[port]) begin
             owed_q[port].push_back('{write: s_req_write[port],
                                    len: s_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W]});
+            beats_of[port][request_count[port]] = 0;
+            delivered_of[port][request_count[port]] = 0;
+            request_count[port] = request_count[port] + 1;
           end
+          beat_q[port].push_back('{payload: {
+                                   s_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
+                                   s_req_write[port],
+                                   s_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
+                                   s_req_last[port],
+                                   s_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
+                                   s_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW]
+                                 },
+                                 request: request_count[port] - 1});
+          beats_of[port][request_count[port]-1] = beats_of[port][request_count[port]-1] + 1;
           if (s_req_write[port]) init_burst_open[port] = !s_req_last[port];
         end
         owed_count[port] = owed_q[port].size();
@@ -152,6 +206,28 @@ module pg_xbar_checker #(
         // target side
         if (m_req_valid[port] && m_req_ready[port]) begin
           src = initiator_of_id(m_req_id[port*`PG_AXI_ID_W+:`PG_AXI_ID_W]);
+          if (src >= 0) begin
+            // beats of requests already answered were dropped with their error answer
+            while (beat_q[src].size() != 0 && beat_q[src][0].request < answered_count[src])
+              void'(beat_q[src].pop_front());
+            if (beat_q[src].size() == 0) begin
+              beat_extra[port] = 1'b1;
+            end else begin
+              if (beat_q[src][0].payload != {
+                    m_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
+                    m_req_write[port],
+                    m_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
+                    m_req_last[port],
+                    m_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
+                    m_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW]
+                  })
+                beat_wrong[port] = 1'b1;
+              delivered_of[src][beat_q[src][0].request] = delivered_of[src][beat_q[src][0].request] + 1;
+              if (delivered_of[src][beat_q[src][0].request] > beats_of[src][beat_q[src][0].request])
+                beat_extra[port] = 1'b1;
+              void'(beat_q[src].pop_front());
+            end
+          end
           if (!tgt_burst_open[port] && src >= 0) begin
             at_target[src][port] = at_target[src][port] + 1;
             if (port != AxiTarget) route_q[port].push_back(src);
@@ -180,6 +256,21 @@ module pg_xbar_checker #(
   end
 
   /* verilator lint_on BLKSEQ */
+
+  // every beat reaches one target unchanged and in order, and a request is delivered whole or
+  // answered with DECERR
+  a_beat_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_wrong == '0)
+  else $error("a_beat_in_order");
+  a_beat_once :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_extra == '0)
+  else $error("a_beat_once");
+  a_request_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) request_torn == '0)
+  else $error("a_request_whole");
+  a_dropped_decerr :
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_not_error == '0)
+  else $error("a_dropped_decerr");
 
   genvar port;
   generate
@@ -358,4 +449,53 @@ bind pg_xbar pg_xbar_checker #(
     .m_rsp_last  (m_rsp_last),
     .m_req_id    (m_req_id),
     .m_axi_rsp_id(m_axi_rsp_id)
+);
+
+// Arbitration of one target: an initiator that is a candidate at every burst start is granted
+// before NUM_INIT - 1 bursts of other initiators have started.
+module pg_xbar_grant_checker #(
+    parameter int NUM_INIT = 10
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                lock_reg,
+    input logic [NUM_INIT-1:0] candidate,
+    input logic [NUM_INIT-1:0] grant
+);
+
+  logic burst_start;
+  int passed[NUM_INIT];
+
+  assign burst_start = !lock_reg && grant != '0;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INIT; i++) begin
+      if (!rst_n) passed[i] <= 0;
+      else if (burst_start) passed[i] <= (grant[i] || !candidate[i]) ? 0 : passed[i] + 1;
+    end
+  end
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  else $error("a_grant_onehot");
+  a_grant_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~candidate) == '0)
+  else $error("a_grant_candidate");
+
+  for (genvar i = 0; i < NUM_INIT; i++) begin : g_fair
+    a_grant_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) passed[i] <= NUM_INIT - 1)
+    else $error("a_grant_bound initiator %0d", i);
+  end
+
+endmodule
+
+bind pg_xbar_target pg_xbar_grant_checker #(
+    .NUM_INIT(NUM_INIT)
+) u_pg_xbar_grant_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .lock_reg (lock_reg),
+    .candidate(candidate),
+    .grant    (grant)
 );

@@ -1,39 +1,58 @@
-# router proofs at two to four units, one run per unit count and property group, and the
-# capability rule of IF2 at several sizes and operator mixes; outside CI
+# proofs and covers, one sby run each: the router at two to four units, the capability rule of
+# IF2, the engine search, the crossbar, the firewall and the debug crossing
 
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 FORMAL_UNITS := 2 3 4
 FORMAL_CHECKS := once fault order exchange accumulator bound empty modes cover
 FORMAL_CAPABILITY := u2_full u2_default u3_single u4_default u4_single u6_default u6_single u8_default u8_full
+FORMAL_ENGINE := u2 u3 u4 u2_bound u3_bound u4_bound u2_cover u3_cover u4_cover
+FORMAL_XBAR := beats order refused grant1 grant2 grant4 cover
+FORMAL_FIREWALL := lsu0 lsu1 repair0 repair1 host debug
+FORMAL_DEBUG := once_fast once_limit once_slow bound_fast bound_limit bound_slow cover
 FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),router$(units)_$(check))) \
-  $(addprefix capability_,$(FORMAL_CAPABILITY))
-FORMAL_TIMEOUT ?= 1800
+  $(addprefix capability_,$(FORMAL_CAPABILITY)) $(addprefix engine_,$(FORMAL_ENGINE)) \
+  $(addprefix xbar_,$(FORMAL_XBAR)) $(addprefix firewall_,$(FORMAL_FIREWALL)) \
+  $(addprefix debug_,$(FORMAL_DEBUG))
+FORMAL_TIMEOUT ?= 600
 
-formal_sby = $(if $(filter capability_%,$(1)),dv/formal/pg_capability.sby,dv/formal/pg_router_$(patsubst router%,%,$(firstword $(subst _, ,$(1)))).sby)
-formal_task = $(if $(filter capability_%,$(1)),$(patsubst capability_%,%,$(1)),$(lastword $(subst _, ,$(1))))
+FORMAL_SBY_capability := pg_capability.sby
+FORMAL_SBY_engine := pg_engine_search.sby
+FORMAL_SBY_xbar := pg_xbar.sby
+FORMAL_SBY_firewall := pg_firewall.sby
+FORMAL_SBY_debug := pg_debug.sby
+
+formal_group = $(firstword $(subst _, ,$(1)))
+formal_sby = $(if $(filter router%,$(1)),dv/formal/pg_router_$(patsubst router%,%,$(call formal_group,$(1))).sby,dv/formal/$(FORMAL_SBY_$(call formal_group,$(1))))
+formal_task = $(if $(filter router%,$(1)),$(lastword $(subst _, ,$(1))),$(patsubst $(call formal_group,$(1))_%,%,$(1)))
 
 .PHONY: formal
 formal: $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result)
 	@failed=0; for run in $(FORMAL_RUNS); do \
 	  echo "$$run: $$(cat $(FORMAL_BUILD)/$$run.result)"; \
-	  if [ "$$(cat $(FORMAL_BUILD)/$$run.result)" != pass ]; then failed=$$((failed + 1)); fi; \
+	  case "$$(cat $(FORMAL_BUILD)/$$run.result)" in pass*) ;; *) failed=$$((failed + 1)) ;; esac; \
 	done; \
 	echo "proofs and covers: $$(( $(words $(FORMAL_RUNS)) - failed )) passed, $$failed failed or undecided"; \
 	[ $$failed -eq 0 ]
 
-# sby reports PASS only for a complete proof or every cover reached; FAIL, UNKNOWN, ERROR
-# and a time-out are not passes
+# sby reports PASS only for a complete proof, a clean bounded check or every cover reached;
+# FAIL, UNKNOWN, ERROR and a time-out are not passes. A bounded pass names its depth.
 $(FORMAL_BUILD)/%.result: dv-force
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -rf $(FORMAL_BUILD)/$*
 	@timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* $(call formal_sby,$*) $(call formal_task,$*) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; \
 	status=$$(awk '/DONE \(/ { sub(/.*DONE \(/, ""); sub(/,.*/, ""); print }' $(FORMAL_BUILD)/$*.log | tail -n 1); \
-	case "$$status" in PASS) echo pass > $@ ;; FAIL) echo "fail, counterexample in $(FORMAL_BUILD)/$*" > $@ ;; \
+	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$*.log | tail -n 1); \
+	depth=$$(awk '$$1 == "mode" && $$2 == "bmc" { bmc = 1 } $$1 == "depth" { depth = $$2 } END { if (bmc) print depth }' \
+	  $(FORMAL_BUILD)/$*/config.sby 2>/dev/null); \
+	case "$$status" in \
+	  PASS) if [ -n "$$depth" ]; then echo "pass, bounded to depth $$depth, $${seconds}s" > $@; \
+	        else echo "pass, $${seconds}s" > $@; fi ;; \
+	  FAIL) echo "fail, counterexample in $(FORMAL_BUILD)/$*" > $@ ;; \
 	  "") echo "no answer (time-out or tool error), log $(FORMAL_BUILD)/$*.log" > $@ ;; \
 	  *) echo "$$status, log $(FORMAL_BUILD)/$*.log" > $@ ;; esac; \
 	echo "formal $*: $$(cat $@)"
 
-# a single run, for example make formal-router3_order or make formal-capability_u6_default
+# a single run, for example make formal-router3_order or make formal-xbar_refused
 formal-%: $(FORMAL_BUILD)/%.result
-	@grep -qx pass $<
+	@grep -q '^pass' $<

@@ -23,3 +23,6 @@ dv/checkers/pg_irq_checker.sv
 dv/checkers/pg_selftest_start_checker.sv
 dv/checkers/pg_debug_checker.sv
 dv/checkers/pg_debug_tck_checker.sv
+dv/checkers/pg_xbar_checker.sv
+dv/checkers/pg_firewall_checker.sv
+dv/checkers/pg_engine_checker.sv

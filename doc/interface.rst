@@ -638,7 +638,7 @@ The TAP follows IEEE 1149.1 with a 4-bit instruction register. After Test-Logic-
      -
      - BYPASS
 
-The debug module behind DEBUG runs one command at a time. A command is shifted in and starts at Update-DR. Its result is shifted out by the next scan, whose Capture-DR loads the register as follows:
+The debug module behind DEBUG runs one command at a time. ``jtag_tck`` may run with any period of 10 ns or more (clocks and resets below). A command is shifted in and starts at Update-DR. Its result is shifted out by the next scan, whose Capture-DR loads the register as follows:
 
 .. list-table::
    :header-rows: 1
@@ -744,8 +744,10 @@ Addresses and loop starts and ends are bundle addresses in bits [9:0]. A loop co
 
 MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17) with the host's rights under the firewall, as one-beat accesses with the strobes of the addressed word. A HALT of a core that is already halted completes OK without effect. RESUME and STEP of a core that is not halted in state halted end with ERROR. The halt request of a HALT stays raised until the core reports halted, beside CTRL.HALT on the same request line of the core.
 
-Resets
-------
+Clocks and resets
+-----------------
+
+``clk`` runs the whole cluster except the TAP and the TCK side of the debug crossing, which run on ``jtag_tck``. The two clocks have no phase or frequency relation. The fastest supported TCK has a period of 10 ns, which is four ``clk`` periods at 400 MHz. The crossing itself sets no ratio between the clocks: the request, acknowledge and ready levels of its four-phase handshake each pass a two-register synchroniser, and the command and result words stay unchanged until the far side has taken them, so it works with TCK faster or slower than ``clk``. The limit comes from the timing of the TCK domain against the probe's delays, which the cluster constraints (``syn/pg_cluster.sdc``) give.
 
 ``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: the AXI4-Lite ready signals are low, and the AXI4 manager drives no valid and accepts no response. The testbench resets its AXI partners with it, because the cluster neither completes nor expects a transfer begun before the reset. The ready signals stay low in the first cycle after release and rise in the second, so a request presented in the first cycle is accepted one cycle later. The data TCMs are then initialised (:doc:`memory`), and accesses to them wait until that is done. Program TCMs and their marks keep their contents. The TAP keeps its state.
 

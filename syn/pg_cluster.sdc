@@ -1,6 +1,6 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2500
-set tck_period 20000
+set tck_period 10000
 
 # clocks
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -21,11 +21,13 @@ set_output_delay -clock clk -min 20 $clk_outputs
 
 # probe side of the TAP
 # The probe drives TMS and TDI on the falling edge of TCK and samples TDO on
-# the rising edge, while TDO itself leaves a falling-edge register.
-set_input_delay -clock jtag_tck -clock_fall -max 4000 [get_ports {jtag_tms jtag_tdi jtag_trst_n}]
-set_input_delay -clock jtag_tck -clock_fall -min 1000 [get_ports {jtag_tms jtag_tdi jtag_trst_n}]
-set_output_delay -clock jtag_tck -max 4000 [get_ports jtag_tdo]
-set_output_delay -clock jtag_tck -min 1000 [get_ports jtag_tdo]
+# the rising edge, while TDO itself leaves a falling-edge register. TCK runs at
+# the fastest period of the specification, and the probe's delays are taken as
+# at most a fifth and at least a twentieth of that period.
+set_input_delay -clock jtag_tck -clock_fall -max 2000 [get_ports {jtag_tms jtag_tdi jtag_trst_n}]
+set_input_delay -clock jtag_tck -clock_fall -min 500 [get_ports {jtag_tms jtag_tdi jtag_trst_n}]
+set_output_delay -clock jtag_tck -max 2000 [get_ports jtag_tdo]
+set_output_delay -clock jtag_tck -min 500 [get_ports jtag_tdo]
 
 # clock domain crossing
 # TCK has no phase relation to clk. Every signal between the TAP and the clk

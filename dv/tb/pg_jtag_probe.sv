@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 
 module pg_jtag_probe #(
-    parameter realtime TCK_HALF = 10ns
+    // the fastest TCK of the specification, a 10 ns period
+    parameter realtime TCK_HALF = 5ns
 ) (
     output logic jtag_tck,
     output logic jtag_tms,

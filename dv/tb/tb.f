@@ -26,3 +26,6 @@ dv/checkers/pg_debug_checker.sv
 dv/checkers/pg_debug_tck_checker.sv
 dv/checkers/pg_xfer_checker.sv
 dv/checkers/pg_coord_checker.sv
+dv/checkers/pg_xbar_checker.sv
+dv/checkers/pg_firewall_checker.sv
+dv/checkers/pg_engine_checker.sv

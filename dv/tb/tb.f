@@ -23,3 +23,8 @@ dv/checkers/pg_irq_checker.sv
 dv/checkers/pg_selftest_start_checker.sv
 dv/checkers/pg_debug_checker.sv
 dv/checkers/pg_debug_tck_checker.sv
+dv/checkers/pg_cover_router.sv
+dv/checkers/pg_cover_engine.sv
+dv/checkers/pg_cover_coord.sv
+dv/checkers/pg_cover_firewall.sv
+dv/checkers/pg_cover_irq.sv

@@ -1,58 +1,119 @@
-# line and branch coverage of rtl/ from top-level runs under Verilator
+# line and branch coverage of rtl/ and the cover points, from top-level runs under Verilator
 
 COV_BUILD ?= $(DV_BUILD)/coverage
 COV_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.tsv
-COV_CONFIGS ?= default
+COV_CONFIGS ?= minimal hetero default maximal
+COV_FLAGS ?= $(filter-out --binary,$(DV_VERILATOR_FLAGS)) --cc --exe --main --timing --coverage-line --coverage-user \
+  dv/coverage/coverage.vlt
+COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+COV_JOBS ?= 2
+COV_GROUPS ?= 8
+COV_TIMED := python3 dv/coverage/timed.py
+
+# runs of each build, chosen for what they reach within the CI time (doc/verification.rst, Coverage)
 COV_RUNS_default ?= $(DV_RUNS_default)
 COV_RUNS_minimal ?= $(DV_RUNS_minimal)
 COV_RUNS_maximal ?= $(DV_RUNS_maximal)
 COV_RUNS_hetero ?= $(DV_RUNS_hetero)
-COV_FLAGS ?= $(filter-out --binary,$(DV_VERILATOR_FLAGS)) --cc --exe --main --timing --coverage-line --coverage-user
-COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-COV_JOBS ?= 4
-COV_GROUPS ?= 8
 
-cov_results = $(foreach config,$(COV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)),$(COV_BUILD)/$(config)/$(run).result))
+# unit testbench runs (dv/unit/unit.mk), each build with the cover checkers of its unit
+COV_UNIT_RUNS ?= coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xbar-1 xbar8-1
+COV_UNIT_COVERS_coord := dv/checkers/pg_cover_coord.sv
+COV_UNIT_COVERS_irq := dv/checkers/pg_cover_irq.sv
+COV_UNIT_COVERS_xbar := dv/checkers/pg_cover_firewall.sv
+cov_unit_kind = $(patsubst %1,%,$(patsubst %8,%,$(1)))
+
+cov_results = $(foreach config,$(COV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)),$(COV_BUILD)/$(config)/$(run).result)) \
+  $(foreach run,$(COV_UNIT_RUNS),$(COV_BUILD)/unit/$(run).result)
+
+# one build at a time, in the order of COV_CONFIGS, because the verilation of a build holds several GB
+cov_chain = $(if $(word 2,$(1)),$(eval $(COV_BUILD)/$(word 2,$(1))/sim: | $(COV_BUILD)/$(word 1,$(1))/sim) \
+  $(call cov_chain,$(wordlist 2,$(words $(1)),$(1))))
+$(call cov_chain,$(COV_CONFIGS))
 
 .PHONY: coverage coverage-build
 
 coverage-build: $(foreach config,$(COV_CONFIGS),$(COV_BUILD)/$(config)/sim)
 
-# The C++ is compiled in a step of its own, so that the 3 GB that Verilator holds at the
-# default build are freed first, and at -O0, because the test processes are very large functions.
-$(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage.mk
+# The C++ is compiled in a step of its own, so that the memory that Verilator holds is freed
+# first, and at -O0, because the test processes become very large functions.
+$(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt
 	@mkdir -p $(@D)
-	verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) -f $(DV_TB_F) -f $(DV_RTL_F) \
-	  $(DV_DEFINES_$*) -Mdir $(@D) -o sim --output-groups $(COV_GROUPS) \
+	@rm -f $(@D)/times.tsv
+	$(COV_TIMED) $(@D)/times.tsv -- verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) \
+	  -f $(DV_TB_F) -f $(DV_RTL_F) $(DV_DEFINES_$*) -Mdir $(@D) -o sim --output-groups $(COV_GROUPS) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
-	$(MAKE) -C $(@D) -f V$(DV_TOP).mk -j$(COV_JOBS) $(COV_OPT) sim >> $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	$(COV_TIMED) $(@D)/times.tsv -- $(MAKE) -C $(@D) -f V$(DV_TOP).mk -j$(COV_JOBS) $(COV_OPT) sim \
+	  >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# unit testbenches are small, and build beside the top-level ones
+$(COV_BUILD)/unit/%/sim: $(DV_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f) dv/coverage/coverage.vlt
+	@mkdir -p $(@D)
+	@rm -f $(@D)/times.tsv
+	$(COV_TIMED) $(@D)/times.tsv -- verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(UNIT_TOP_$*) \
+	  -f $(UNIT_LIST_$*) $(COV_UNIT_COVERS_$(call cov_unit_kind,$*)) $(subst -G ,-G,$(UNIT_ARGS_$*)) \
+	  -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	$(COV_TIMED) $(@D)/times.tsv -- $(MAKE) -C $(@D) -f V$(UNIT_TOP_$*).mk -j$(COV_JOBS) $(COV_OPT) sim \
+	  >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COV_BUILD)/unit/%.result: $(COV_BUILD)/unit/$$(call unit_name,$$*)/sim dv-force
+	@rm -f $(basename $@).dat
+	@if timeout $(DV_TIMEOUT) $(COV_TIMED) $(basename $@).time -- $< +seed=$(call unit_seed,$*) \
+	  +verilator+seed+$(call unit_seed,$*) +verilator+coverage+file+$(basename $@).dat > $(basename $@).log 2>&1 \
+	  && [ -s $(basename $@).dat ]; then echo pass > $@; else echo fail > $@; fi
+	@echo "coverage unit $*: $$(cat $@)"
 
 # a run writes its own coverage file, and only a passing run's file is merged
 $(COV_BUILD)/%.result: $$(@D)/sim dv-force
 	@rm -f $(basename $@).dat
-	@if timeout $(DV_TIMEOUT) $(@D)/sim $(call dv_plusargs,$(*F),$(*D)) +verilator+seed+$(call dv_seed,$(*F)) \
+	@if timeout $(DV_TIMEOUT) $(COV_TIMED) $(basename $@).time -- \
+	  $(@D)/sim $(call dv_plusargs,$(*F),$(*D)) +verilator+seed+$(call dv_seed,$(*F)) \
 	  +verilator+error+limit+1000000 $(if $(filter $(*F),$(DV_RANDOM_INIT)),+verilator+rand+reset+2) \
 	  +verilator+coverage+file+$(basename $@).dat > $(basename $@).log 2>&1 \
 	  && [ -s $(basename $@).dat ]; then echo pass > $@; else echo fail > $@; fi
 	@echo "coverage $(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
 
-# every run must pass, then line and branch coverage of rtl/ must each reach COV_MIN percent
+# figures of one build, or of the unit runs
+cov_groups = $(COV_CONFIGS) $(if $(COV_UNIT_RUNS),unit)
+define cov_group_figures
+	@verilator_coverage --write $(COV_BUILD)/$(1)/merged.dat $(patsubst %.result,%.dat,$(filter $(COV_BUILD)/$(1)/%,$(cov_results)))
+	@python3 dv/coverage/rtl_coverage.py $(COV_BUILD)/$(1)/merged.dat $(COV_EXCLUSIONS) $(COV_BUILD)/$(1)/rtl.dat \
+	  --partial > /dev/null || [ $$? -eq 3 ]
+	@verilator_coverage --report summary $(COV_BUILD)/$(1)/rtl.dat | \
+	  awk '$$1 == "line" || $$1 == "branch" { print "coverage $(1) " $$1 ": " $$3 " " $$4 }'
+
+endef
+
+# every run must pass, line and branch coverage of rtl/ must each reach COV_MIN percent, and
+# every cover point must be reached unless the exclusions list it as unreachable
 coverage: $(cov_results)
 	@failed=0; for result in $(cov_results); do \
 	  if [ "$$(cat $$result)" != pass ]; then failed=$$((failed + 1)); echo "FAIL $${result%.result}.log"; fi; \
 	done; \
 	[ $$failed -eq 0 ] || { echo "coverage: $$failed runs failed"; exit 1; }
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(patsubst %.result,%.dat,$(cov_results))
+	@rm -f $(COV_BUILD)/runs.tsv
+	@for result in $(cov_results); do \
+	  printf '%s\t%s\t' $$(basename $$(dirname $$result)) $$(basename $$result .result) >> $(COV_BUILD)/runs.tsv; \
+	  cut -f 1-3 $${result%.result}.time | tail -n 1 >> $(COV_BUILD)/runs.tsv; \
+	done
+	$(foreach group,$(cov_groups),$(call cov_group_figures,$(group)))
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(foreach group,$(cov_groups),$(COV_BUILD)/$(group)/merged.dat)
 	python3 dv/coverage/rtl_coverage.py $(COV_BUILD)/merged.dat $(COV_EXCLUSIONS) $(COV_BUILD)/rtl.dat \
-	  --table $(COV_BUILD)/files.tsv > /dev/null
+	  --table $(COV_BUILD)/files.tsv > /dev/null || [ $$? -eq 3 ]
 	@rm -rf $(COV_BUILD)/annotate
 	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-points $(COV_BUILD)/rtl.dat > /dev/null
 	verilator_coverage --report summary $(COV_BUILD)/rtl.dat | tee $(COV_BUILD)/summary.txt
 	@tail -n +$$(grep -n '^total' $(COV_BUILD)/files.tsv | cut -d: -f1) $(COV_BUILD)/files.tsv
+	@awk -F '\t' '{ wall[$$1] += $$3; cpu[$$1] += $$4 } END { for (group in cpu) \
+	  printf "coverage runs %s: %.0f s CPU, %.0f s wall\n", group, cpu[group], wall[group] }' $(COV_BUILD)/runs.tsv
+	@for build in $(COV_CONFIGS) $(addprefix unit/,$(sort $(foreach run,$(COV_UNIT_RUNS),$(call unit_name,$(run))))); do \
+	  awk -F '\t' -v build=$$build '{ wall += $$1; cpu += $$2; if ($$3 > peak) peak = $$3 } \
+	  END { printf "coverage build %s: %.0f s CPU, %.0f s wall, %d MB peak\n", build, cpu, wall, peak }' \
+	  $(COV_BUILD)/$$build/times.tsv || exit 1; done
 	@awk -v min=$(COV_MIN) '$$1 == "line" || $$1 == "branch" { seen++; figure = $$3 + 0; \
 	  if (figure < min) { low++; print "coverage: " $$1 " " $$3 " is under " min "%" } } \
 	  END { if (seen != 2) { print "coverage: no line and branch figures"; exit 1 } exit low > 0 }' \
 	  $(COV_BUILD)/summary.txt
-	@echo "coverage: line and branch at or above $(COV_MIN)% ($(COV_BUILD)/files.tsv, $(COV_BUILD)/annotate)"
+	@! grep -q '^  not reached' $(COV_BUILD)/files.tsv || { echo "coverage: cover points not reached"; exit 1; }
+	@echo "coverage: line and branch at or above $(COV_MIN)%, every cover point reached or listed ($(COV_BUILD)/files.tsv)"

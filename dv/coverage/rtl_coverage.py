@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Keep the rtl/ points of a merged coverage file, drop the listed exclusions, and sum per file."""
+"""Keep the rtl/ points of a merged coverage file, drop the listed exclusions, sum per file, and list
+the cover points (cover properties and covergroup bins) that no run reached."""
 
 import argparse
 import re
@@ -8,6 +9,8 @@ from collections import defaultdict
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 COUNTED = ("line", "branch")
+# exit status when the figures were written but a cover point was not reached
+MISSED_COVER = 3
 
 
 def parse_key(key):
@@ -29,10 +32,10 @@ def read_exclusions(path):
                 sys.exit(f"{path}:{number}: want file, lines, type and a reason, tab separated")
             file_name, lines, kind, reason = columns
             first, _, last = lines.partition("-")
-            if kind not in COUNTED + ("any",):
+            if kind not in COUNTED + ("any", "cover") and not kind.startswith("bin "):
                 sys.exit(f"{path}:{number}: unknown point type {kind}")
             exclusions.append({"file": file_name, "first": int(first), "last": int(last or first),
-                               "type": kind, "where": f"{path}:{number}", "used": 0})
+                               "type": kind, "where": f"{path}:{number}", "used": 0, "reason": reason.strip()})
     return exclusions
 
 
@@ -46,6 +49,24 @@ def excluded(exclusions, fields):
     return False
 
 
+def cover_key(fields):
+    """A cover point counts once over every instance and parameter set of its checker."""
+    if fields["t"] == "user":
+        return (fields["f"], fields["l"], fields.get("o", "cover"))
+    return (fields["f"], fields["l"], fields.get("h", fields.get("bin", "")))
+
+
+def cover_reason(exclusions, key):
+    file_name, line, name = key
+    for entry in exclusions:
+        if entry["file"] != file_name or not entry["first"] <= int(line) <= entry["last"]:
+            continue
+        if entry["type"] == "cover" or (entry["type"].startswith("bin ") and name.endswith("." + entry["type"][4:])):
+            entry["used"] += 1
+            return entry["reason"]
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged")
@@ -53,12 +74,14 @@ def main():
     parser.add_argument("output")
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--table")
+    parser.add_argument("--partial", action="store_true", help="one build's runs, so unused exclusions are allowed")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
     totals = defaultdict(lambda: defaultdict(lambda: [0, 0]))
-    cover = []
-    kept = []
+    cover = defaultdict(int)
+    # a point counts once per source location, over every parameter set and build that has it
+    kept = {}
     dropped = 0
     with open(args.merged, encoding="latin-1") as handle:
         header = handle.readline()
@@ -70,27 +93,34 @@ def main():
                 sys.exit(f"{args.merged}:{number}: unparsed line")
             fields = parse_key(match.group(1))
             count = int(match.group(2))
-            if fields.get("t") == "user":
-                cover.append((fields["f"], fields["l"], fields.get("o", ""), count))
+            if fields.get("t") in ("user", "covergroup"):
+                cover[cover_key(fields)] += count
             if not fields.get("f", "").startswith(args.prefix) or fields.get("t") not in COUNTED:
                 continue
             if excluded(exclusions, fields):
                 dropped += 1
                 continue
-            kept.append(text)
-            entry = totals[fields["f"]][fields["t"]]
-            entry[0] += count > 0
-            entry[1] += 1
+            location = tuple(fields.get(name, "") for name in ("f", "l", "n", "t", "o"))
+            if location not in kept:
+                kept[location] = [match.group(1), 0, fields]
+            kept[location][1] += count
 
+    for key, count, fields in kept.values():
+        entry = totals[fields["f"]][fields["t"]]
+        entry[0] += count > 0
+        entry[1] += 1
+
+    unreachable = {key: cover_reason(exclusions, key) for key in cover}
     stale = [entry["where"] for entry in exclusions if not entry["used"]]
-    if stale:
+    stale += [f"{key[0]}:{key[1]} {key[2]} (reached)" for key in cover if cover[key] and unreachable[key]]
+    if stale and not args.partial:
         sys.exit("exclusions that match no point: " + ", ".join(stale))
     if not kept:
         sys.exit(f"{args.merged}: no line or branch point under {args.prefix}")
 
     with open(args.output, "w", encoding="latin-1") as handle:
         handle.write(header)
-        handle.writelines(kept)
+        handle.writelines(f"C '{key}' {count}\n" for key, count, fields in kept.values())
 
     rows = ["file\tlines hit\tlines\tbranches hit\tbranches"]
     sums = {kind: [0, 0] for kind in COUNTED}
@@ -104,14 +134,19 @@ def main():
         rows.append("\t".join(row))
     rows.append("\t".join(["total", *(str(value) for kind in COUNTED for value in sums[kind])]))
     rows.append(f"excluded points\t{dropped}")
-    reached = sum(1 for point in cover if point[3] > 0)
-    rows.append(f"cover properties reached\t{reached} of {len(cover)}")
-    rows += [f"  not reached\t{point[0]}:{point[1]}" for point in cover if point[3] == 0]
+    reached = sum(1 for count in cover.values() if count > 0)
+    missed = [key for key in sorted(cover) if cover[key] == 0 and unreachable[key] is None]
+    listed = [key for key in sorted(cover) if cover[key] == 0 and unreachable[key] is not None]
+    rows.append(f"cover points reached\t{reached} of {len(cover)}")
+    rows += [f"  not reached\t{key[0]}:{key[1]} {key[2]}" for key in missed]
+    rows += [f"  unreachable\t{key[0]}:{key[1]} {key[2]}: {unreachable[key]}" for key in listed]
     text = "\n".join(rows) + "\n"
     if args.table:
         with open(args.table, "w") as handle:
             handle.write(text)
     sys.stdout.write(text)
+    if missed:
+        sys.exit(MISSED_COVER)
 
 
 if __name__ == "__main__":

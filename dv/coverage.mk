@@ -18,11 +18,12 @@ COV_RUNS_maximal ?= $(DV_RUNS_maximal)
 COV_RUNS_hetero ?= $(DV_RUNS_hetero)
 
 # unit testbench runs (dv/unit/unit.mk), each build with the cover checkers of its unit
-COV_UNIT_RUNS ?= coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xbar-1 xbar8-1
+COV_UNIT_RUNS ?= coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xbar-1 xbar8-1 engine6-1 lsu-1 exec-1 capture-1 secded-1 selftest-1
 COV_UNIT_COVERS_coord := dv/checkers/pg_cover_coord.sv
 COV_UNIT_COVERS_irq := dv/checkers/pg_cover_irq.sv
 COV_UNIT_COVERS_xbar := dv/checkers/pg_cover_firewall.sv
-cov_unit_kind = $(patsubst %1,%,$(patsubst %8,%,$(1)))
+COV_UNIT_COVERS_engine := dv/checkers/pg_cover_engine.sv
+cov_unit_kind = $(if $(filter engine%,$(1)),engine,$(patsubst %1,%,$(patsubst %8,%,$(1))))
 
 cov_results = $(foreach config,$(COV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)),$(COV_BUILD)/$(config)/$(run).result)) \
   $(foreach run,$(COV_UNIT_RUNS),$(COV_BUILD)/unit/$(run).result)

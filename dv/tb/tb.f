@@ -29,3 +29,8 @@ dv/checkers/pg_coord_checker.sv
 dv/checkers/pg_xbar_checker.sv
 dv/checkers/pg_firewall_checker.sv
 dv/checkers/pg_engine_checker.sv
+dv/checkers/pg_cover_router.sv
+dv/checkers/pg_cover_engine.sv
+dv/checkers/pg_cover_coord.sv
+dv/checkers/pg_cover_firewall.sv
+dv/checkers/pg_cover_irq.sv

@@ -305,7 +305,7 @@ Global phase
 The master's transfer controller and engine do the work, and other cores stay halted.
 
 1. Foreign repair, for each task whose core's guard declined, in task order. If a class that the task requires is not healthy on that core, the core is set self-repair failed and the task goes to step 2. Otherwise the master loads the task's images into that core and rebinds its program with that core's fault map, and the core becomes self-repair done.
-2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
+2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. A core that was stopped at the barrier or lost the master role is neither a spare nor a swap partner, and when such a core is the failed one, its task goes to a spare only. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 

@@ -8,7 +8,7 @@ Reference model
 
 The model executes each core bundle by bundle with the semantics of :doc:`isa`: registers, predicates, accumulators, loops, delay slots, exceptions and HALT. It holds the data TCMs, the program TCMs and external memory, decodes the cluster address map, applies the access rights of :doc:`interface`, and records the AXI writes of each initiator. Memory accesses of different initiators are atomic transactions in the order the testbench observes them at their targets. The model has no faults and no pipeline timing. Interrupts are taken at the bundle boundaries where the hardware takes them (observed through ``irq_take`` and the count of issued bundles), and the model checks that each boundary is eligible.
 
-For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
+For boot the model computes the coordinator's decisions from the task table, the operator mixes and the fault maps the cores report: healthy classes, guard and class checks, election, foreign repair, task placement (spare or swap partner) and unassigned tasks. A test can tell the model that the barrier stops a core while that core loads its own task. The model then plans the core as self-repair failed and as neither master nor host, expects STATUS.ABORTED alone in its XFER_k block, and names the task whose images in that core are partly written, so the test leaves them out of the comparison. The SECDED encoder of :doc:`memory` and the self-test pattern generator and MISR of :doc:`repair` are part of the model, and the expected-signature table is generated from it.
 
 The current model covers the instruction set, the memories, the address map and a boot that loads each task into the core that REMAP names, reports table and load errors and starts the cores at their entry bundles. For a boot with repair the test tells the model the fault maps that diagnosis must find and what goes wrong during boot (a held self-test, a declined guard, a stalled master, load attempts that fail), and the model plans the local phase, the election with its re-elections, foreign repair, the move of each failed task to a spare core or a swap partner and the unassigned tasks, then starts every task on its planned host. The model's access rights decide which write of the host or of a repair port the firewall must take, and stores of the load-store ports that the rights refuse write nothing and count as bus errors. For the debug port the model holds the breakpoints and the fallback marks that the debug module writes, reads and writes a halted core's register spaces (the interrupt mask among them), and performs the debug module's memory accesses with the host's rights. Where a core halts is observed from the design: the testbench steps the model over the bundles the core issued (``issue_pc``), checks each against the model's next bundle and against the enabled breakpoints, and then compares the stop with the debug module's STATUS. The self-test pattern generator and MISR are not in the model yet. The SECDED encoder is in the testbench package.
 

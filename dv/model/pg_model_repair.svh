@@ -17,6 +17,8 @@
     bit repair_kat_fail[MAX_CORES];
     bit repair_master_stalls[MAX_CORES];
     int repair_load_failures[MAX_CORES];
+    // the barrier stops the core while its own transfer controller loads its task
+    bit repair_barrier_stop[MAX_CORES];
 
     // decisions
     bit plan_diag_done[MAX_CORES];
@@ -31,6 +33,12 @@
     int plan_spares;
     bit plan_foreign[MAX_CORES];
     bit plan_moved[MAX_CORES];
+    // stopped at the barrier or deposed as master: no candidate and no host any more
+    bit plan_lost[MAX_CORES];
+    // XFER_k STATUS reads ABORTED alone after boot, and the images of this task in the core's
+    // own memories are partly written (NO_TASK when no load was cut short)
+    bit plan_xfer_aborted[MAX_CORES];
+    int plan_aborted_task[MAX_CORES];
 
     function void repair_clear();
       for (int core = 0; core < MAX_CORES; core++) begin
@@ -40,6 +48,7 @@
         repair_kat_fail[core] = 1'b0;
         repair_master_stalls[core] = 1'b0;
         repair_load_failures[core] = 0;
+        repair_barrier_stop[core] = 1'b0;
       end
     endfunction
 
@@ -89,6 +98,9 @@
         plan_diag_done[core] = 1'b0;
         plan_guard_pass[core] = 1'b0;
         plan_healthy[core] = '0;
+        plan_lost[core] = 1'b0;
+        plan_xfer_aborted[core] = 1'b0;
+        plan_aborted_task[core] = NO_TASK;
       end
       for (int task_index = 0; task_index < count; task_index++) begin
         plan_task_host[task_index] = remap[task_index];
@@ -106,6 +118,12 @@
         else if (!plan_guard_pass[core]) plan_state[core] = ST_GUARD_DECLINED;
         else if (task_index == NO_TASK) plan_state[core] = ST_REPAIR_DONE;
         else if (!can_host(core, task_index)) plan_state[core] = ST_REPAIR_FAILED;
+        else if (repair_barrier_stop[core]) begin
+          plan_state[core] = ST_REPAIR_FAILED;
+          plan_lost[core] = 1'b1;
+          plan_xfer_aborted[core] = 1'b1;
+          plan_aborted_task[core] = task_index;
+        end
         else if (!repair_load(task_index)) plan_state[core] = ST_REPAIR_FAILED;
         else plan_state[core] = ST_REPAIR_DONE;
       end
@@ -122,7 +140,8 @@
       if (plan_global) begin
         for (int pass = 0; pass < 2; pass++)
           for (int core = 0; core < num_cores; core++)
-            if (plan_guard_pass[core] && ((plan_state[core] == ST_REPAIR_DONE) == (pass == 0))) candidates.push_back(core);
+            if (plan_guard_pass[core] && !plan_lost[core] && ((plan_state[core] == ST_REPAIR_DONE) == (pass == 0)))
+              candidates.push_back(core);
         plan_global_phase(count, core_task_now, candidates);
       end
 
@@ -137,6 +156,7 @@
 
     // the next master; returns 0 when no candidate is left
     protected function bit plan_elect(ref int candidates[$], ref int next_candidate);
+      if (plan_master >= 0) plan_lost[plan_master] = 1'b1;
       plan_master = -1;
       if (next_candidate >= candidates.size()) return 1'b0;
       plan_master = candidates[next_candidate];
@@ -191,10 +211,11 @@
         other = NO_TASK;
         for (int core = 0; core < num_cores && host < 0; core++)
           if (core_task_now[core] == NO_TASK && core != failed && plan_state[core] != ST_REPAIR_FAILED &&
-              can_host(core, task_index)) host = core;
-        if (host < 0)
+              !plan_lost[core] && can_host(core, task_index)) host = core;
+        if (host < 0 && !plan_lost[failed])
           for (int core = 0; core < num_cores && partner < 0; core++) begin
-            if (core == failed || core_task_now[core] == NO_TASK || plan_state[core] != ST_REPAIR_DONE) continue;
+            if (core == failed || core_task_now[core] == NO_TASK || plan_state[core] != ST_REPAIR_DONE ||
+                plan_lost[core]) continue;
             if (can_host(failed, core_task_now[core]) && can_host(core, task_index)) begin
               partner = core;
               other = core_task_now[core];

@@ -303,19 +303,6 @@ module xfer_unit_tb;
     repeat (3) @(posedge clk);
   endtask
 
-  function automatic int check_copy(logic [31:0] source, logic [31:0] destination, int bytes);
-    int wrong;
-    wrong = 0;
-    for (int index = 0; index < bytes / 16; index++) begin
-      beat_t from;
-      beat_t to;
-      from = source[`PG_BUS_AW-1:4] + beat_t'(index);
-      to   = destination[`PG_BUS_AW-1:4] + beat_t'(index);
-      if (read_beat(to) !== source_value(from)) wrong++;
-    end
-    return wrong;
-  endfunction
-
   // destination beats that hold neither their old value nor the right copy
   function automatic int check_partial(logic [31:0] source, logic [31:0] destination, int bytes,
                                        output int copied);
@@ -377,6 +364,7 @@ module xfer_unit_tb;
   // a whole move under backpressure, as reference for the aborted ones
   task automatic scenario_move();
     logic [31:0] destination;
+    int copied;
     $display("scenario: move of 1 KB under backpressure");
     destination = DestBase + 32'h100;
     clear_counters();
@@ -384,7 +372,8 @@ module xfer_unit_tb;
     start_move(SourceBase, destination, 1024);
     wait_for(done_events, "done event");
     wait_idle();
-    check(check_copy(SourceBase, destination, 1024) == 0, "destination differs from the source");
+    check(check_partial(SourceBase, destination, 1024, copied) == 0 && copied == 64,
+          "destination differs from the source");
     expect_status(0, 1, 0, 0, `PG_RSP_OKAY, "after the move");
     check(done_events == 1 && aborted_events == 0, "events of the move");
   endtask
@@ -540,6 +529,7 @@ module xfer_unit_tb;
   task automatic scenario_after_abort();
     logic [31:0] source;
     logic [31:0] destination;
+    int copied;
     $display("scenario: move after an abort");
     source = SourceBase + 32'h4_0000;
     destination = DestBase + 32'hC000;
@@ -550,7 +540,8 @@ module xfer_unit_tb;
     expect_status(1, 0, 0, 0, `PG_RSP_OKAY, "after the start");
     wait_for(done_events, "done event");
     wait_idle();
-    check(check_copy(source, destination, 1024) == 0, "destination differs from the source");
+    check(check_partial(source, destination, 1024, copied) == 0 && copied == 64,
+          "destination differs from the source");
     expect_status(0, 1, 0, 0, `PG_RSP_OKAY, "after the move");
   endtask
 

@@ -183,7 +183,7 @@ module model_selftest;
     check("other cores idle", m.bundles_executed[0] + m.bundles_executed[1] + m.bundles_executed[3], 0);
   endfunction
 
-  // shifter, on units 0, 2 and 5 of the default mix
+  // shifter, on units 0, 2 and 3 of the default mix
   function automatic void test_shift();
     fresh(1, 6, 64, '0);
     put(0, 0, enc_movi(1, 1));
@@ -202,28 +202,28 @@ module model_selftest;
     put(2, 1, enc_movi(10, -5));
     put(3, 0, enc_shli(20, 5, 31));
     put(3, 2, enc_shri(21, 1, 31));
-    put(3, 5, enc_srai(22, 1, 31));
+    put(3, 3, enc_srai(22, 1, 31));
     put(4, 0, enc_rori(23, 1, 1));
     put(4, 2, enc_rori(24, 1, 0));
-    put(4, 5, enc_sshli(25, 2, 1));
+    put(4, 3, enc_sshli(25, 2, 1));
     put(5, 0, enc_sshli(26, 3, 1));
     put(5, 2, enc_sshli(27, 4, 1));
-    put(5, 5, enc_sshli(28, 5, 2));
+    put(5, 3, enc_sshli(28, 5, 2));
     put(6, 0, enc_sshl(29, 2, 6));
     put(6, 2, enc_shl(30, 5, 6));
-    put(6, 5, enc_shr(31, 1, 6));
+    put(6, 3, enc_shr(31, 1, 6));
     put(7, 0, enc_sra(32, 1, 6));
     put(7, 2, enc_ror(33, 1, 6));
-    put(7, 5, enc_sat(34, 7, 7));
+    put(7, 3, enc_sat(34, 7, 7));
     put(8, 0, enc_sat(35, 8, 7));
     put(8, 2, enc_sat(36, 8, 31));
-    put(8, 5, enc_sat(37, 9, 0));
+    put(8, 3, enc_sat(37, 9, 0));
     put(9, 0, enc_sat(38, 10, 0));
     put(9, 2, enc_sat(39, 7, 15));
-    put(9, 5, enc_sshli(40, 10, 29));
+    put(9, 3, enc_sshli(40, 10, 29));
     put(10, 0, enc_sshli(41, 1, 0));
     put(10, 2, enc_sat(42, 7, 9));
-    put(10, 5, enc_srai(43, 8, 4));
+    put(10, 3, enc_srai(43, 8, 4));
     put(11, 0, enc_halt());
     void'(start(0, 100));
     check("shift exceptions", m.exception_count[0], 0);

@@ -116,10 +116,10 @@
   // specification (Cycle count). router_waits[i] and later[i] hold the router's forwarding waits
   // and later issue cycles of bundle i, and apart[i] is set when its two memory operations issue
   // in different cycles. Results of a split bundle are taken from its last issue cycle, which is
-  // exact where no bundle reads them within their latency. Memory operations
-  // must be unpredicated word accesses to the data TCM through a base register listed in
-  // base_value, because the bank hold is only known for those here. first_issue receives the
-  // first issue cycle of every bundle up to the HALT, and holds the bank hold cycles.
+  // exact where no bundle reads them within their latency. Memory operations must be
+  // unpredicated word accesses to the data TCM through a base register listed in base_value,
+  // because the bank hold is only known for those here. first_issue receives the first issue
+  // cycle of every bundle up to the HALT, and holds the bank hold cycles.
   typedef struct {
     int cycle;
     int distance;

@@ -318,7 +318,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_one_fault_each``
      - every core with one operator fault that has a twin, 900-bundle random images, boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
      -
-     - passes at default (BOOT_CYCLES 32,333) and maximal (40,800)
+     - passes at default (BOOT_CYCLES 32,288) and maximal (40,861)
    * - ``dr19_defect_record``
      - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19
@@ -573,7 +573,7 @@ Measured targets
      - missed: 12,877 of 14,070 collapsed faults (91.5%) in the synthesized ALU, shifter and MAC, where tied cell inputs and gates without an output leave at most 92.8% reachable
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
-     - met: 32,333 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,800 at maximal (eight cores)
+     - met: 32,288 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,861 at maximal (eight cores)
    * - 90% line and branch coverage
      - ``make coverage`` (``COV_CONFIGS=minimal``)
      - missed at the minimal build: lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion. The other builds have not been measured

@@ -100,7 +100,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | line and branch coverage of `rtl/`, minimal build, 42 runs under Verilator | lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion | 90% each | `make coverage COV_CONFIGS=minimal` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,701 at six, 6,655 at eight) | under 16,000 at six units | `make unit-engine` |
-| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
+| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,288 cycles with 4 cores, 40,861 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps, 94,180 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +287, IF2 +339, ID +399, ID boundary registers +380, RR +1062, EX1 +208, EX2 +254, load-store unit +403 ps | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps (EX1 of core 2), 633,871 cells of which 97,275 registers and 48 RAM macros, no unit negative. Worst hold slack -19 ps, from the `m_axi_bresp` input into its skid register, with ideal clocks and before any hold fixing | no negative slack | `make synth` |

@@ -118,7 +118,7 @@ Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cy
 | FFT, 32 radix-2 butterflies | 8 bundles, 42 of 48, load-store units | 149 | 149 (no fault adds a cycle) | 214 (+43.6%, ALU of unit 1) | met |
 | 2-D DCT, four 8x8 blocks | 22 bundles, 126 of 132, issue slots (twice) | 760 | 825 (+8.6%, ALU of unit 5) | 1,400 (+84.2%, MAC of unit 0 or 1) | met |
 
-The schedules are at their fault-free optimum on the default mix. None of their bounds depends on where the shifters sit, and the only shifts, in the FFT, are on units 0 and 2. With the shifter of unit 0 or 2 faulty, the engine rotates each two-shift bundle of the FFT through the shifter of unit 3. A shifter on a load-store unit could not serve as that twin, because the multi-cycle rule blocks it after the loads of the bundle before (`doc/design_review.rst`, KR-6).
+None of the loop bounds depends on where the shifters sit, so the schedules and fault-free counts stay as they were with the shifter on unit 5. The FIR loops keep all four accumulators busy in every bundle, and the DCT fills 126 of its 132 slots. The FFT issues one butterfly every four bundles for seven memory operations on the two load-store units. Its load-store bound is 3.5 bundles per butterfly, which only a body of two butterflies in seven bundles with all 42 slots full would reach, and the schedule does not attempt it. The only shifts, in the FFT, are on units 0 and 2. With the shifter of unit 0 or 2 faulty, the engine rotates each two-shift bundle of the FFT through the shifter of unit 3. A shifter on a load-store unit could not serve as that twin, because the multi-cycle rule blocks it after the loads of the bundle before (`doc/design_review.rst`, KR-6).
 
 The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four accumulates, and four read-out bundles hold a fifth MAC-class operation (68 MAC-class operations in 16 bundles). With one MAC faulty, four healthy MAC units remain, so no permutation places a read-out bundle. The engine marks it and the router issues it in two cycles, which adds four cycles to a 16-cycle body: +25% in the loop body by this count, +20.2% measured on the whole program. The 32-tap FIR has the same four split bundles in a body twice as long.
 

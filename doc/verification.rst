@@ -544,7 +544,149 @@ Each property is also a concurrent assertion of the bound checker ``pg_router_ch
 Mutants
 -------
 
-The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree. Each row is a one-line fault of the RTL, drawn across the units with half of the rows in control logic, and gives the file and line, the old and the new text, the make target that must catch it and the outcome of its last run. The catching targets (``mutant-core``, ``mutant-lsu``, ``mutant-interconnect``, ``mutant-cluster``, ``mutant-router``, ``mutant-selftest``, ``mutant-engine``, ``mutant-repair``, ``mutant-interrupts``, ``mutant-debug`` and ``mutant-boundary``) each run a group of the tests above, and ``dv/mutants/mutants.mk`` lists the runs of each. The rows of the interrupt controller, the debug module and the core's boundary logic were drawn after those units were built, with ``mutants.py draw --units``, which draws only in the units named and adds rows without rewriting any. ``make mutants`` applies every row to a copy of the tree and runs its target there, and ``make mutants-ci`` runs the rows of the units that ``dv/mutants/units.tsv`` marks for CI. In ``mutants-ci`` every row is a make target of its own, so the rows share make's job slots with the other runs, and a last step writes their outcomes into the table. The runs of one row load a single compiled model of the mutated tree. Rows listed in ``dv/mutants/proofs.tsv`` are checked by an equivalence proof instead of their test. The outcomes are kept in the table. The README gives the outcomes of the last run. M01 and M55 are waived, each with its reason in the table, and the rows of the front end and the self-test stay out of CI while a proof among them has no verdict. ``mutants-ci`` keeps a recorded proof while the sources below the proof's top, without the modules cut out, and the macro definitions that they use are unchanged, so a macro added for other logic does not start the proof again.
+The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree under ``build/mutants``. Each row is a one-line fault of the RTL and gives the unit, whether the line is control or data logic, the file and line, the old and the new text, the one test that must catch it and the outcome of its last run. The test is a single run, a unit testbench run (``unit-lsu-1``) or a top-level run (``test-isa_ctrl-minimal``), and it is the cheapest run found to kill the row, so unit testbenches and the minimal build come first. A row checked by an equivalence proof names ``proof`` instead.
+
+``dv/mutants/units.tsv`` gives each unit its files and its catching tests, cheapest first. Every RTL file belongs to exactly one unit, except the simulation models of the ASAP7 macros, which stand in for the PDK's cells. ``mutants.py draw N`` draws N lines with ``shuf`` and a fixed random source, half of them in control logic, and picks each line's fault from a fixed list of operators. It only adds rows and never reuses an id. ``--units`` limits the draw to named units, ``--files`` to named files, and ``--since REV`` with ``--files`` to the lines of those files that changed since REV, which is how the rows of newly landed logic are drawn. A new row gets its unit's first catching test. ``mutants.py pick ID`` then applies the row once and runs the unit's catching tests (or those given with ``--tests``) in order until one kills it, and keeps that test in the row. The table is committed after every draw and before any of the new rows is run.
+
+A row is killed when its test fails for any reason but a build error (the simulator's error pattern in the run's log) or the wall-clock limit of 900 s. The cycle watchdog of a testbench is a kill. A run whose log passes 1 GiB, which a fault that fires an assertion in every cycle can cause, is stopped without a verdict. A kill counts only where the catching test passes on the tree without a mutant, so ``make mutants`` and ``make mutants-ci`` run every catching test there as well.
+
+``make mutants-ci`` runs every row of the units that ``units.tsv`` marks for CI, which is every unit. Each row is a make target of its own, so the rows share make's job slots with the other runs of ``make ci``, and a last step writes the outcomes into the table and fails when a row is left open. A row that is listed as ``mutant-ID`` in ``dv/known_failures.txt`` is reported and does not fail the step. At most two rows may be waived, and the step refuses a table with more. ``make mutants`` runs every row with ``MUTANT_JOBS`` rows at once (two by default).
+
+Rows listed in ``dv/mutants/proofs.tsv`` are checked by a sequential equivalence proof instead of a test. The proof reads the original and the mutated tree at the given top, parameters and defines, removes the instances of the named modules (exact module names) so that their ports become free inputs and compared outputs, and builds a miter of the two copies with shared inputs. rst_n is held low in the first cycle, and every register without a reset starts at zero. SymbiYosys checks the first cycle and writes the model, ABC merges the registers that provably hold the same value in both copies (signal correspondence), and PDR then proves that the outputs never differ, or SAT where no register is left. A proof is done at a reduced size, and the note names the top, the modules cut out and the parameters. A top with a second clock or with both clock edges is proved with every clock a free input. Each verdict is recorded with a key, a hash over the mutated line and its text, the proof's settings, the RTL sources below the top without the modules cut out, the macro definitions that they use, the code that builds and runs the proof, and the prover's version. ``make mutants-ci`` takes a recorded verdict over only while its key matches, and runs the proof again otherwise. ``make mutants-proofs`` runs every proof again.
+
+Outcomes by unit after the last run of ``make mutants-ci``, in which every recorded proof was taken over under its key:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - rows
+     - killed
+     - proved equivalent
+     - waived
+     - open
+   * - frontend
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+   * - exec
+     - 7
+     - 5
+     - 1
+     - 1
+     - 0
+   * - lsu
+     - 7
+     - 7
+     - 0
+     - 0
+     - 0
+   * - interconnect
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - boot
+     - 16
+     - 12
+     - 3
+     - 1
+     - 0
+   * - router
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+   * - selftest
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
+   * - engine
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+   * - repair
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - interrupts
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+   * - debug
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - boundary
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - TAP
+     - 2
+     - 1
+     - 1
+     - 0
+     - 0
+   * - synchronizers
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - FIFO
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - RAM wrapper
+     - 2
+     - 0
+     - 1
+     - 0
+     - 1
+   * - core registers
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - engine known-answer table
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - top levels
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
+   * - all
+     - 69
+     - 54
+     - 12
+     - 2
+     - 1
+
+M01 and M55 are waived, each with its reason in the table. M76 is open and listed in ``dv/known_failures.txt``: it lies in the RAM wrapper's macro branch (``PG_ASAP7_MACROS``), which only synthesis reads, and both the top-level and the load-store unit testbench reach the data TCM array by a backdoor path that the macro branch does not have, so no testbench simulates it. The proofs of M25, M72, M82 and M83 show logic that no observation depends on: the reset of ``ex1_pred_write_reg`` in ``pg_scoreboard.v``, the reset value of the halted flags in the synchronizer of ``pg_debug_tck.v``, the reset of ``access_done_reg`` in ``pg_core.v`` and the first assignment of ``default_ops`` in ``pg_cluster.v``, which the loop overwrites.
 
 Measured targets
 ----------------

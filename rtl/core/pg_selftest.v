@@ -326,9 +326,9 @@ module pg_selftest #(
           use_a_next[unit] = !operand;
           use_b_next[unit] = operand;
           forward_a_next[unit*FORWARD_W+:FORWARD_W] = operand ? {FORWARD_W{1'b0}} :
-              ({{NU{path}}, {NU{!path}}} & {producer_select, producer_select});
+              {{NU{path}}, {NU{!path}}};
           forward_b_next[unit*FORWARD_W+:FORWARD_W] = !operand ? {FORWARD_W{1'b0}} :
-              ({{NU{path}}, {NU{!path}}} & {producer_select, producer_select});
+              {{NU{path}}, {NU{!path}}};
           flag_next = 1'b1;
         end
       end

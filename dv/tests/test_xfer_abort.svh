@@ -329,17 +329,19 @@
       begin
         longint unsigned start;
         start = pg_tb_pkg::cycle;
-        while (abort_first_ar[2] == 0 && pg_tb_pkg::cycle - start < 300000) @(posedge clk);
+        while (abort_first_ar[2] == 0 && pg_tb_pkg::cycle - start < 100000) @(posedge clk);
       end
       abort_dtcm_words(spare, DATA_DST + 'h100, 64, before_reload);
       check(abort_first_ar[2] != 0, "core 2 never issued a read after the revocation");
-      check(u_mem.slow_answered != 0 && u_mem.slow_answered < abort_first_ar[2],
-            $sformatf("new master's first read at cycle %0d, the revoked master's read answered at %0d",
-                      abort_first_ar[2], u_mem.slow_answered));
-      foreach (before_reload[index])
-        check(before_reload[index] === 32'h0,
-              $sformatf("spare data TCM 0x%04h holds 0x%08h before the new master reloads it", DATA_DST + 'h100 + 4 * index,
-                        before_reload[index]));
+      if (abort_first_ar[2] != 0) begin
+        check(u_mem.slow_answered != 0 && u_mem.slow_answered < abort_first_ar[2],
+              $sformatf("new master's first read at cycle %0d, the revoked master's read answered at %0d",
+                        abort_first_ar[2], u_mem.slow_answered));
+        foreach (before_reload[index])
+          check(before_reload[index] === 32'h0,
+                $sformatf("spare data TCM 0x%04h holds 0x%08h before the new master reloads it",
+                          DATA_DST + 'h100 + 4 * index, before_reload[index]));
+      end
       repair_wait_done(ok);
       if (!ok) return;
       abort_check_xfer(0, 32'h0, "revoked master");

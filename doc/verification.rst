@@ -492,7 +492,12 @@ The Verilator build of the top-level testbench is slow for three reasons. Verila
 Formal properties
 -----------------
 
-``make formal`` proves the router's properties on ``pg_router`` alone at two, three and four units with SymbiYosys (``dv/formal``, one run per unit count and property group, outside CI). The environment ``pg_router_formal`` drives every input freely under decode's contract:
+``make formal`` runs every proof and cover of ``dv/formal`` with SymbiYosys, one run per unit count or size and property group, and is part of ``make ci``. A run passes only when SymbiYosys reports PASS. A failing, undecided or timed-out run (900 s each, ``FORMAL_TIMEOUT``) fails ``make formal``, and a bounded run names its depth in the summary. Each proven property is also a concurrent assertion of a bound checker in ``dv/checkers`` that runs in every top-level simulation.
+
+Router
+~~~~~~
+
+The router's properties are proved on ``pg_router`` alone at two, three and four units. The environment ``pg_router_formal`` drives every input freely under decode's contract:
 
 * every presented operation has at least one capable unit, memory operations sit in the load-store slots and are capable only on load-store units, two stores (or two loads) of a bundle have the same capability because they read the same operands, and no two operations write one accumulator,
 * a bundle keeps its fields while it is in ID, and once its interlocks are met its forwarding candidates age by one step per advancing cycle (result path to write-back path, write-back path to the register file) and ``interlock`` stays low,
@@ -540,6 +545,72 @@ Without the rule that two stores have the same capability, ``exchange`` fails at
 The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_full`` to ``capability_u8_full``). All nine pass.
 
 Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which is bound to every core's router in every top-level simulation. The router tests of ``dv/tests/review_tests.txt`` and ``random1`` and ``random2`` at the default build, ``random1`` at the four builds and ``random2`` at the maximal build ran with it without a failure.
+
+Engine search
+~~~~~~~~~~~~~
+
+``pg_engine_search_formal`` drives the search of the rebinding engine alone at two, three and four units. The capability matrices, the NOP and store flags and the control flag of slot 0 are free inputs that hold from the start of a search until it is done, as ``pg_engine_prep`` holds them, and ``step_enable`` stalls the search freely. The environment assumes what prep guarantees: a move capability implies the stay capability, a NOP is capable everywhere, stores sit in the load-store slots and are capable only on load-store units, and slot 0 under a control operation is not a node of the graph. When the search is done, the placement is checked against the bundle that was searched:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+   * - ``engine_u2`` to ``engine_u4``
+     - the placement is a permutation of the slots with a control operation left on unit 0, every operation that the search moved is capable where it is (checked in every cycle), two stores keep their slot order, a search that did not fail leaves every operation on a unit that can execute it, and a failed search leaves the identity, so the engine writes the bundle back exactly as it was read
+   * - ``engine_u2_bound`` to ``engine_u4_bound``
+     - a round of the search takes at most NUM_UNITS expansion steps, and the number of rounds plus the number of faulted units never exceeds NUM_UNITS. A search therefore ends within ``(NUM_UNITS + 1) * (NUM_UNITS + 2)`` enabled cycles
+   * - ``engine_u2_cover`` to ``engine_u4_cover``
+     - a failed search, a rotation that moves every operation with no NOP slot, a changed bundle with a store, and a search in round NUM_UNITS - 1 are each reached
+
+``pg_engine_checker`` asserts the same on every search of the engine in the top-level runs, with the capability matrices that prep computed, and checks that the output bundle is the input bundle permuted by the placement, that a marked bundle is written back unchanged and that a search ends within ``(NUM_UNITS + 1) * (NUM_UNITS + 2)`` enabled cycles.
+
+Crossbar
+~~~~~~~~
+
+``pg_xbar_formal`` connects the crossbar of one core (four initiators and four targets) to free initiators and to targets that answer their requests in order, the AXI target in order per ID. Initiators hold no payload stable and may start any request, read or write burst, so the firewall and the decode see every address. Three tags ride in address and data bits that no decode or firewall rule reads: bit 0 of the write data marks one request beat, bit 0 of the address the first beat of one request whose answer is followed, and bit 1 of the address every beat of a refused write burst. ``pg_xbar_grant_formal`` takes one target alone with 4, 6 and 10 initiators (one, two and four cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+   * - ``xbar_beats``
+     - the marked beat is, in every cycle, in exactly one place: an initiator's request slice, a target's request slice, delivered to a target once, or taken by the error responder. It reaches a target only with its own initiator's ID, so no beat is lost, duplicated or misrouted
+   * - ``xbar_order``
+     - the followed request's response is the one that its initiator receives after the responses of all its earlier requests, it reaches no other initiator and it arrives once
+   * - ``xbar_refused``
+     - no beat of a write burst that the firewall refused on its first beat is ever offered to a target
+   * - ``xbar_grant1``, ``xbar_grant2``, ``xbar_grant4``
+     - at most one initiator is granted, only a candidate is granted, and an initiator that is a candidate at every burst start is granted before ``NUM_INIT - 1`` bursts of other initiators have started. With single-beat requests and a ready target this is a grant within ``NUM_INIT`` cycles
+   * - ``xbar_cover``
+     - a marked beat at the AXI target, a followed response, a beat taken by the error responder and a refusal are each reached
+
+``pg_xbar_checker`` checks the same in every top-level run from the ports of ``pg_xbar``: every beat that an initiator sends reaches a target unchanged and in order, a request is delivered whole or answered with DECERR, responses return in request order per initiator, and a second module bound to every ``pg_xbar_target`` checks the grant bound. ``pg_firewall_checker`` checks that no beat of a refused or unmapped request is granted.
+
+Firewall
+~~~~~~~~
+
+``pg_firewall_formal`` takes the decode and the firewall of one initiator at two cores, for each kind of initiator (both load-store ports, both repair ports, the host and the debug module). Address, length, strobes, remap table, rights, halted flags and ``boot_running`` are free. The rights are written again from the rights table of :doc:`interface`. The host's rights belong to the host, the debug module and a repair port whose transfer or rebinding the host started. A first write beat that is accepted into a program TCM window of core *k* needs the host's rights with core *k* halted and no boot, core *k*'s repair port with privilege for its program TCM, or a repair port with the master's privilege. One that touches a FMAP word of core *k* with a set strobe (every word of a burst counts) needs core *k*'s repair port with the local-phase right, or the host's rights with core *k* halted and no boot. KEY of core *k* is written only by core *k*'s repair port, the defect record of core *k* only by its load-store and repair ports and with the host's rights, and a load-store port writes nothing in the register block. That a refused access never reaches a target is ``xbar_refused`` above. ``pg_firewall_checker`` asserts the program TCM and FMAP rights in every top-level run.
+
+Debug crossing
+~~~~~~~~~~~~~~
+
+``pg_debug_formal`` runs both sides of the debug crossing of one core, ``pg_debug_tck`` with its synchroniser and ``pg_debug`` with its own, on a formal time step from which the harness makes ``clk`` and ``jtag_tck``. Each clock changes level after a free number of steps between its half-period limits, so the clocks run at any phase and with jitter. The TAP is replaced by free capture, update and shift inputs, the core stays running, and the crossbar takes a memory request at once and answers it within two ``clk`` cycles. ``jtag_trst_n`` is asserted in the first step only and ``rst_n`` over the first ``clk`` edge. A ``clk`` period is 2 to 4 steps, and a TCK period 2 to 24 steps (``debug_once``), from twice as fast as ``clk`` to twelve times slower, or 8 to 10 steps for the bound at four to five ``clk`` periods (``debug_bound``). Metastability is not modelled: a synchroniser takes the level of its input at the edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+   * - ``debug_once``
+     - between the rise and the fall of a request, the clock side finishes exactly one command and makes at most one memory access, no command finishes outside a request, and the result that the TCK side takes has the OP of the command it sent
+   * - ``debug_bound``
+     - a request stays up at most ``9*Tclk + 3*Ttck`` (with the two-cycle crossbar answer), the TCK side is free again at most ``5*Tclk + 6*Ttck`` after the request falls, and it is first free after reset within ``13*Tclk + 6*Ttck``, counted in formal steps with the longest periods
+   * - ``debug_cover``
+     - a memory read, a memory write with its one access and a status read that ends with the TCK side free are each reached, with TCK one to two ``clk`` periods
+
+``pg_debug_checker`` asserts in every top-level run that the clock side finishes exactly one command for each request and raises the acknowledge two cycles after it, and ``pg_debug_tck_checker`` that the TCK side drops the request and ends the release at the first edge that sees the acknowledge change.
 
 Mutants
 -------

@@ -41,7 +41,6 @@ module pg_engine_checker #(
     input logic [    NUM_UNITS-1:0] prep_nop,
     input logic [    NUM_UNITS-1:0] prep_store,
     input logic [    NUM_UNITS-1:0] prep_node,
-    input logic                     out_push,
     input logic [NUM_UNITS*`PG_SLOT_W-1:0] out_bundle,
     input logic                     out_marked,
     input logic [NUM_UNITS*`PG_SLOT_W-1:0] bundle_reg
@@ -162,7 +161,7 @@ module pg_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) searched && search_failed |-> identity)
   else $error("a_search_failed_identity");
   a_marked_unchanged :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push && out_marked |-> out_bundle == bundle_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) out_push && out_marked |-> out_bundle === bundle_reg)
   else $error("a_marked_unchanged");
   a_out_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) out_push && searched |-> out_permuted)
@@ -228,7 +227,6 @@ bind pg_engine pg_engine_checker #(
     .prep_nop(prep_nop),
     .prep_store(prep_store),
     .prep_node(prep_node),
-    .out_push(out_push),
     .out_bundle(out_data[OUT_W-1-:BUNDLE_W]),
     .out_marked(out_data[0]),
     .bundle_reg(bundle_reg)

@@ -28,7 +28,8 @@ module pg_firewall_checker #(
     input logic [          NUM_CORES-1:0] core_halted,
     input logic [          NUM_CORES-1:0] rights_local,
     input logic [          NUM_CORES-1:0] rights_own_ptcm,
-    input logic [          NUM_CORES-1:0] rights_master
+    input logic [          NUM_CORES-1:0] rights_master,
+    input logic [          NUM_CORES-1:0] rights_host
 );
 
   localparam int NumTargets = 2 * NUM_CORES + 2;
@@ -92,13 +93,14 @@ module pg_firewall_checker #(
   else $error("a_error_not_granted initiator %0d", INDEX);
 
   // protected regions are written only with the right for them: program TCMs and fault maps
-  // with repair privilege, or by the host and the debug module while the core is halted
-  localparam bit IsHostOrDebug = INDEX >= 2 * NUM_CORES;
+  // with repair privilege, or with the host's rights while the core is halted. A repair port
+  // has the host's rights when the host started its transfer or rebinding.
+  wire host_like = INDEX >= 2 * NUM_CORES || (IsRepair && rights_host[OwnCore]);
   wire accepted_write = first_beat && s_req_write && !firewall_refused;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_rights
     localparam logic [15:0] FmapOffset = 16'h1000 + 16'(256 * core);
-    wire halted_free = IsHostOrDebug && core_halted[core] && !boot_running;
+    wire halted_free = host_like && core_halted[core] && !boot_running;
     wire ptcm_right = halted_free || (IsRepair && OwnCore == core && rights_own_ptcm[core]) ||
         (IsRepair && rights_master[OwnCore]);
     wire fmap_right = halted_free || (IsRepair && OwnCore == core && rights_local[core]);
@@ -149,5 +151,6 @@ bind pg_xbar_initiator pg_firewall_checker #(
     .core_halted     (core_halted),
     .rights_local    (rights_local),
     .rights_own_ptcm (rights_own_ptcm),
-    .rights_master   (rights_master)
+    .rights_master   (rights_master),
+    .rights_host     (rights_host)
 );

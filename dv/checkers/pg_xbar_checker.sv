@@ -79,6 +79,29 @@ module pg_xbar_checker #(
   } beat_t;
 
   beat_t beat_q[NumPorts][$];
+  logic [ReqW-1:0] s_beat[NumPorts];
+  logic [ReqW-1:0] m_beat[NumPorts];
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      s_beat[port] = {
+        s_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
+        s_req_write[port],
+        s_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
+        s_req_last[port],
+        s_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
+        s_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW]
+      };
+      m_beat[port] = {
+        m_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
+        m_req_write[port],
+        m_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
+        m_req_last[port],
+        m_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
+        m_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW]
+      };
+    end
+  end
   int request_count[NumPorts];
   int answered_count[NumPorts];
   int beats_of[NumPorts][int];
@@ -188,15 +211,7 @@ module pg_xbar_checker #(
             delivered_of[port][request_count[port]] = 0;
             request_count[port] = request_count[port] + 1;
           end
-          beat_q[port].push_back('{payload: {
-                                   s_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
-                                   s_req_write[port],
-                                   s_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
-                                   s_req_last[port],
-                                   s_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
-                                   s_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW]
-                                 },
-                                 request: request_count[port] - 1});
+          beat_q[port].push_back('{payload: s_beat[port], request: request_count[port] - 1});
           beats_of[port][request_count[port]-1] = beats_of[port][request_count[port]-1] + 1;
           if (s_req_write[port]) init_burst_open[port] = !s_req_last[port];
         end
@@ -207,21 +222,23 @@ module pg_xbar_checker #(
         if (m_req_valid[port] && m_req_ready[port]) begin
           src = initiator_of_id(m_req_id[port*`PG_AXI_ID_W+:`PG_AXI_ID_W]);
           if (src >= 0) begin
-            // beats of requests already answered were dropped with their error answer
-            while (beat_q[src].size() != 0 && beat_q[src][0].request < answered_count[src])
-              void'(beat_q[src].pop_front());
-            if (beat_q[src].size() == 0) begin
+            // The beat must be the oldest one still owed, unless whole requests before it
+            // were dropped, which their answers must then show as DECERR. The error answer
+            // may reach the initiator port only after a later request has reached a target.
+            int found;
+            found = -1;
+            for (int index = 0; index < beat_q[src].size() && found < 0; index++) begin
+              if (beat_q[src][index].payload === m_beat[port]) found = index;
+              else if (delivered_of[src].exists(beat_q[src][index].request) &&
+                       delivered_of[src][beat_q[src][index].request] != 0)
+                break;
+            end
+            if (found < 0 && beat_q[src].size() == 0) begin
               beat_extra[port] = 1'b1;
+            end else if (found < 0 || (found > 0 && beat_q[src][found-1].request == beat_q[src][found].request)) begin
+              beat_wrong[port] = 1'b1;
             end else begin
-              if (beat_q[src][0].payload != {
-                    m_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
-                    m_req_write[port],
-                    m_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
-                    m_req_last[port],
-                    m_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
-                    m_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW]
-                  })
-                beat_wrong[port] = 1'b1;
+              for (int index = 0; index < found; index++) void'(beat_q[src].pop_front());
               delivered_of[src][beat_q[src][0].request] = delivered_of[src][beat_q[src][0].request] + 1;
               if (delivered_of[src][beat_q[src][0].request] > beats_of[src][beat_q[src][0].request])
                 beat_extra[port] = 1'b1;
@@ -275,25 +292,12 @@ module pg_xbar_checker #(
   genvar port;
   generate
     for (port = 0; port < NumPorts; port++) begin : g_port
-      wire [ReqW-1:0] s_req_payload = {
-        s_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
-        s_req_write[port],
-        s_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
-        s_req_last[port],
-        s_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
-        s_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW]
-      };
+      wire [ReqW-1:0] s_req_payload = s_beat[port];
       wire [RspW-1:0] s_rsp_payload = {
         s_rsp_rdata[port*`PG_BUS_DW+:`PG_BUS_DW], s_rsp_err[port*2+:2], s_rsp_last[port]
       };
       wire [ReqW+`PG_AXI_ID_W-1:0] m_req_payload = {
-        m_req_addr[port*`PG_BUS_AW+:`PG_BUS_AW],
-        m_req_write[port],
-        m_req_len[port*`PG_BUS_LEN_W+:`PG_BUS_LEN_W],
-        m_req_last[port],
-        m_req_wdata[port*`PG_BUS_DW+:`PG_BUS_DW],
-        m_req_wstrb[port*`PG_BUS_SW+:`PG_BUS_SW],
-        m_req_id[port*`PG_AXI_ID_W+:`PG_AXI_ID_W]
+        m_beat[port], m_req_id[port*`PG_AXI_ID_W+:`PG_AXI_ID_W]
       };
       wire [RspW-1:0] m_rsp_payload = {
         m_rsp_rdata[port*`PG_BUS_DW+:`PG_BUS_DW], m_rsp_err[port*2+:2], m_rsp_last[port]
@@ -329,21 +333,21 @@ module pg_xbar_checker #(
       // handshakes driven by the crossbar
       a_s_rsp_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_rsp_held |-> s_rsp_valid[port] && s_rsp_payload == s_rsp_prev)
+          s_rsp_held |-> s_rsp_valid[port] && s_rsp_payload === s_rsp_prev)
       else $error("a_s_rsp_hold port %0d", port);
       a_m_req_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_req_held |-> m_req_valid[port] && m_req_payload == m_req_prev)
+          m_req_held |-> m_req_valid[port] && m_req_payload === m_req_prev)
       else $error("a_m_req_hold port %0d", port);
 
       // handshakes driven by the neighbours
       a_s_req_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_req_held |-> s_req_valid[port] && s_req_payload == s_req_prev)
+          s_req_held |-> s_req_valid[port] && s_req_payload === s_req_prev)
       else $error("a_s_req_hold port %0d", port);
       a_m_rsp_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_rsp_held |-> m_rsp_valid[port] && m_rsp_payload == m_rsp_prev)
+          m_rsp_held |-> m_rsp_valid[port] && m_rsp_payload === m_rsp_prev)
       else $error("a_m_rsp_hold port %0d", port);
 
       // Checked from the second reset cycle, because a synchronous reset

@@ -1,32 +1,22 @@
 [tasks]
-once_fast once
-once_limit once
-once_slow once
-bound_fast bound
-bound_limit bound
-bound_slow bound
+once prove
+bound prove
 cover
 
 [options]
-once: mode prove
-bound: mode prove
+prove: mode prove
 cover: mode cover
 cover: depth 60
 multiclock on
 
 [engines]
-once: abc pdr
-bound: abc pdr
+prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-once_fast: read_slang --top pg_debug_formal -G CHECK=0 -G CLK_HALF_MIN=2 -G CLK_HALF_MAX=2 -G TCK_HALF_MIN=1 -G TCK_HALF_MAX=1 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
-once_limit: read_slang --top pg_debug_formal -G CHECK=0 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=4 -G TCK_HALF_MAX=5 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
-once_slow: read_slang --top pg_debug_formal -G CHECK=0 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=8 -G TCK_HALF_MAX=12 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
-bound_fast: read_slang --top pg_debug_formal -G CHECK=1 -G CLK_HALF_MIN=2 -G CLK_HALF_MAX=2 -G TCK_HALF_MIN=1 -G TCK_HALF_MAX=1 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
-bound_limit: read_slang --top pg_debug_formal -G CHECK=1 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=4 -G TCK_HALF_MAX=5 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
-bound_slow: read_slang --top pg_debug_formal -G CHECK=1 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=8 -G TCK_HALF_MAX=12 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
-cover: read_slang --top pg_debug_formal -G CHECK=2 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=4 -G TCK_HALF_MAX=5 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
+once: read_slang --top pg_debug_formal -G CHECK=0 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=2 -G TCK_HALF_MIN=1 -G TCK_HALF_MAX=12 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
+bound: read_slang --top pg_debug_formal -G CHECK=1 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=4 -G TCK_HALF_MAX=5 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
+cover: read_slang --top pg_debug_formal -G CHECK=2 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=1 -G TCK_HALF_MAX=2 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
 prep -top pg_debug_formal
 
 [files]

@@ -45,8 +45,8 @@ module pg_debug_formal #(
 
   logic clk = 1'b0;
   logic jtag_tck = 1'b0;
-  logic [7:0] clk_count = '0;
-  logic [7:0] tck_count = '0;
+  logic [3:0] clk_count = '0;
+  logic [3:0] tck_count = '0;
   logic clk_toggle;
   logic tck_toggle;
 
@@ -56,8 +56,8 @@ module pg_debug_formal #(
       (int'(tck_count) + 1 >= TCK_HALF_MIN && tck_change);
 
   always @(posedge step) begin
-    clk_count <= clk_toggle ? '0 : clk_count + 8'd1;
-    tck_count <= tck_toggle ? '0 : tck_count + 8'd1;
+    clk_count <= clk_toggle ? '0 : clk_count + 4'd1;
+    tck_count <= tck_toggle ? '0 : tck_count + 4'd1;
     if (clk_toggle) clk <= !clk;
     if (tck_toggle) jtag_tck <= !jtag_tck;
   end

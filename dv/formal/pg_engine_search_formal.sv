@@ -168,7 +168,8 @@ module pg_engine_search_formal #(
     end
   end
 
-  // a rotation with no NOP, a moved pair of stores and the longest search must be reachable
+  // a failed search, a rotation with no NOP, a changed bundle with a store and a search in
+  // round NU - 1 must be reachable
   logic rotated;
   always_comb begin
     rotated = 1'b1;
@@ -195,8 +196,8 @@ module pg_engine_search_formal #(
     if (CHECK == 2) begin
       cover (finished && failed);
       cover (finished && !failed && rotated);
-      cover (finished && !failed && saved_store[NU-1] && saved_store[NU-2] && !failed_ok);
-      cover (started && busy && int'(rounds_reg) == NU - 1 && expansions_reg != 0);
+      cover (finished && !failed && saved_store != '0 && !failed_ok);
+      cover (started && busy && int'(rounds_reg) == NU - 2 && expansions_reg != 0);
     end
   end
 

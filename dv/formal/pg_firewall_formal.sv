@@ -66,22 +66,25 @@ module pg_firewall_formal #(
   logic accepted;
   assign accepted = !decode_error && !refused;
 
-  // rights of this initiator for core k, from the rights table
+  // rights of this initiator for core k, from the rights table. A repair port has the host's
+  // rights when the host started its transfer or rebinding.
+  logic host_like;
+  logic master;
+  assign host_like = IsHostOrDebug || (IsRepair && rights_host[PortCore]);
+  assign master = IsRepair && rights_master[PortCore];
+
   function automatic logic ptcm_right(int k);
-    logic master;
-    master = 1'b0;
-    if (IsRepair) master = rights_master[PortCore];
-    return (IsHostOrDebug && core_halted[k] && !boot_running) ||
+    return (host_like && core_halted[k] && !boot_running) ||
         (IsRepair && PortCore == k && rights_own_ptcm[k]) || master;
   endfunction
 
   function automatic logic fmap_right(int k);
-    return (IsHostOrDebug && core_halted[k] && !boot_running) ||
+    return (host_like && core_halted[k] && !boot_running) ||
         (IsRepair && PortCore == k && rights_local[k]);
   endfunction
 
   function automatic logic record_right(int k);
-    return IsHostOrDebug || ((IsLsu || IsRepair) && PortCore == k);
+    return host_like || ((IsLsu || IsRepair) && PortCore == k);
   endfunction
 
   // words of the burst, in the register block

@@ -76,7 +76,7 @@ Outside CI:
 | target | what it does |
 |---|---|
 | `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
-| `make formal` | proofs of the router's properties at two, three and four units, and of the static capability at two to eight units (`dv/formal`) |
+| `make formal` | proofs of the router, the static capability, the engine search, the crossbar, the firewall and the debug crossing at small sizes (`dv/formal`), also part of `make ci` |
 | `make perf` | the kernels at the default build, fault-free and under every single operator fault with a twin, after engine repair and delay-only |
 | `make boot-repair-cycles` | full boot repair with one operator fault on every core, at four and eight cores |
 | `make test-repair` | every self-test, boot-repair and firewall run at every build (`dv/tests/repair_tests.txt`) |
@@ -133,6 +133,6 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
 | testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` and `smoke` pass, but its full set of coverage runs has not been made. `make test-verilator` still builds at Verilator's -Os |
 | line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet. `make coverage` is not part of `make ci`, because it misses the target and would take about as long again as the rest of CI |
-| TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
+| TCK rate | the specification and the cluster constraints give a fastest TCK of 10 ns, and the debug tests run at it, but the cluster has not been synthesized and timed with that TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
 | place and route, equivalence checking, gate-level simulation | not run yet |

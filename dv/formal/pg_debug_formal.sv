@@ -4,7 +4,8 @@
 // step. Each clock changes level after a free number of steps between its half-period limits,
 // so the two run at any phase and with jitter. The TAP is replaced by free capture, update and
 // shift inputs, the core stays running, and the crossbar takes a request at once and answers
-// within RSP_WAIT clk cycles. CHECK 0 one response per request, 1 progress bounds, 2 covers
+// within RSP_WAIT clk cycles. CHECK 0 one response per request, 1 covers. The progress
+// bounds are proved on each side alone, in pg_debug_side_formal
 module pg_debug_formal #(
     parameter int CLK_HALF_MIN = 2,
     parameter int CLK_HALF_MAX = 2,
@@ -31,15 +32,6 @@ module pg_debug_formal #(
     input logic [`PG_BUS_DW-1:0] m_rsp_rdata,
     input logic [1:0] m_rsp_err
 );
-
-  localparam int ClkPeriod = 2 * CLK_HALF_MAX;
-  localparam int TckPeriod = 2 * TCK_HALF_MAX;
-  // request up: synchronizer, decode, memory access and acknowledge on the clk side, then the
-  // acknowledge synchronizer and the state change on the TCK side
-  localparam int RequestBound = (7 + RSP_WAIT) * ClkPeriod + 3 * TckPeriod;
-  // request down until the TCK side reports free: the request synchronizer, the return to
-  // idle and the ready flag on the clk side, and both TCK synchronizers
-  localparam int ReleaseBound = 5 * ClkPeriod + 6 * TckPeriod;
 
   // clocks
 
@@ -203,10 +195,7 @@ module pg_debug_formal #(
   logic done_seen = 1'b0;
   logic [1:0] finishes = '0;
   logic [1:0] accesses = '0;
-  logic [7:0] request_time = '0;
-  logic [7:0] release_time = '0;
   logic releasing = 1'b0;
-  logic booted = 1'b0;
   logic [3:0] op_sent;
   logic tck_free;
 
@@ -226,17 +215,11 @@ module pg_debug_formal #(
     end else if (finished && finishes != 2'd3) begin
       finishes <= finishes + 2'd1;
     end
-    request_time <= command_req && request_time != 8'hff ? request_time + 8'd1 : '0;
     if (req_fell) releasing <= 1'b1;
     else if (tck_free) releasing <= 1'b0;
-    release_time <= releasing && !tck_free && release_time != 8'hff ? release_time + 8'd1 : '0;
-    if (tck_free) booted <= 1'b1;
   end
 
   // properties
-
-  logic [7:0] boot_time = '0;
-  always @(posedge step) if (!booted && boot_time != 8'hff) boot_time <= boot_time + 8'd1;
 
   always @(posedge step) begin
     if (CHECK == 0 && jtag_trst_n) begin
@@ -246,12 +229,7 @@ module pg_debug_formal #(
       if (req_fell) assert (result_op == op_sent);
       if (!command_req && !releasing) assert (!finished);
     end
-    if (CHECK == 1 && jtag_trst_n) begin
-      assert (int'(request_time) <= RequestBound);
-      assert (int'(release_time) <= ReleaseBound);
-      assert (booted || int'(boot_time) <= ReleaseBound + 8 * ClkPeriod);
-    end
-    if (CHECK == 2) begin
+    if (CHECK == 1) begin
       cover (req_fell && op_sent == `PG_DBG_OP_MEM_READ);
       cover (req_fell && op_sent == `PG_DBG_OP_MEM_WRITE && accesses == 2'd1);
       cover (tck_free && releasing && op_sent == `PG_DBG_OP_STATUS);

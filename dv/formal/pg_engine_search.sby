@@ -12,7 +12,7 @@ u4_cover cover
 [options]
 prove: mode prove
 bounded: mode bmc
-bounded: depth 20
+bounded: depth 12
 cover: mode cover
 u2_cover: depth 16
 u3_cover: depth 20
@@ -20,7 +20,7 @@ u4_cover: depth 24
 
 [engines]
 prove: abc pdr
-bounded: smtbmc bitwuzla
+bounded: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]

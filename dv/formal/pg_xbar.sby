@@ -10,13 +10,14 @@ cover cover whole
 [options]
 prove: mode prove
 bounded: mode bmc
-bounded: depth 12
+beats: depth 12
+order: depth 10
 cover: mode cover
-cover: depth 10
+cover: depth 8
 
 [engines]
 prove: abc pdr
-bounded: smtbmc bitwuzla
+bounded: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]

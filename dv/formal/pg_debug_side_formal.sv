@@ -1,0 +1,209 @@
+`include "pg_defs.vh"
+
+// progress of each side of the debug crossing on its own clock, with the other side's levels
+// as free inputs that follow the four-phase handshake. SIDE 0 is the clk side, with a
+// crossbar that answers within RSP_WAIT cycles and a running core, SIDE 1 the TCK side
+module pg_debug_side_formal #(
+    parameter int SIDE = 0,
+    parameter int RSP_WAIT = 2
+) (
+    input logic clk,
+    input logic command_req,
+    input logic [3:0] command_op,
+    input logic [31:0] command_addr,
+    input logic [31:0] command_data,
+    input logic command_ack,
+    input logic clock_ready,
+    input logic [3:0] result_op,
+    input logic [1:0] result_status,
+    input logic [31:0] result_data,
+    input logic dbg_capture,
+    input logic dbg_update,
+    input logic [`PG_DBG_DR_W-1:0] dbg_shift_data,
+    input logic boot_running,
+    input logic [`PG_STATE_W-1:0] core_state,
+    input logic m_rsp_valid,
+    input logic [`PG_BUS_DW-1:0] m_rsp_rdata,
+    input logic [1:0] m_rsp_err
+);
+
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  logic [7:0] wait_reg = '0;
+  logic [7:0] free_wait_reg = '0;
+
+  generate
+    if (SIDE == 0) begin : g_clk
+      logic ack;
+      logic ready;
+      logic [3:0] op;
+      logic [1:0] status;
+      logic [31:0] data;
+      logic [0:0] halted;
+      logic m_req_valid;
+      logic m_rsp_ready;
+
+      pg_debug #(
+          .NUM_CORES(1)
+      ) dut (
+          .clk            (clk),
+          .rst_n          (started),
+          .command_req    (command_req),
+          .command_op     (command_op),
+          .command_addr   (command_addr),
+          .command_data   (command_data),
+          .command_ack    (ack),
+          .clock_ready    (ready),
+          .result_op      (op),
+          .result_status  (status),
+          .result_data    (data),
+          .clock_halted   (halted),
+          .boot_running   (boot_running),
+          .core_state     (core_state),
+          .core_running   (1'b1),
+          .core_halted    (1'b0),
+          .dbg_halt_req   (),
+          .dbg_resume     (),
+          .dbg_step       (),
+          .dbg_bp_enable  (),
+          .dbg_bp_addr    (),
+          .dbg_halt_reason(2'd0),
+          .dbg_bp_hit     (2'd0),
+          .dbg_pc         ('0),
+          .dbg_reg_valid  (),
+          .dbg_reg_write  (),
+          .dbg_reg_space  (),
+          .dbg_reg_index  (),
+          .dbg_reg_wdata  (),
+          .dbg_reg_done   (1'b0),
+          .dbg_reg_error  (1'b0),
+          .dbg_reg_rdata  ('0),
+          .m_req_valid    (m_req_valid),
+          .m_req_ready    (1'b1),
+          .m_req_addr     (),
+          .m_req_write    (),
+          .m_req_len      (),
+          .m_req_last     (),
+          .m_req_wdata    (),
+          .m_req_wstrb    (),
+          .m_rsp_valid    (m_rsp_valid),
+          .m_rsp_ready    (m_rsp_ready),
+          .m_rsp_rdata    (m_rsp_rdata),
+          .m_rsp_err      (m_rsp_err),
+          .m_rsp_last     (1'b1)
+      );
+
+      // the TCK side raises a request only after a ready seen since its last request fell, with
+      // no acknowledge, and holds it and its command until the acknowledge
+      logic ready_seen = 1'b0;
+      logic ack_seen = 1'b0;
+      logic req_before = 1'b0;
+      logic [3:0] op_before;
+      logic [31:0] addr_before;
+      logic [1:0] owed = '0;
+      logic [3:0] owed_wait = '0;
+
+      always @(posedge clk) begin
+        req_before <= command_req;
+        op_before <= command_op;
+        addr_before <= command_addr;
+        if (command_req != req_before) begin
+          ready_seen <= 1'b0;
+          ack_seen <= 1'b0;
+        end else begin
+          if (ready && !command_req) ready_seen <= 1'b1;
+          if (ack && command_req) ack_seen <= 1'b1;
+        end
+        if (started) begin
+          owed <= owed + 2'(m_req_valid) - 2'(m_rsp_valid && m_rsp_ready);
+          owed_wait <= (owed != 0 && !(m_rsp_valid && m_rsp_ready)) ? owed_wait + 4'd1 : '0;
+        end
+        // a request in the reset cycle is not modelled
+        if (!started) assume (!command_req);
+        if (command_req && !req_before) assume (ready_seen && !ack);
+        if (!command_req && req_before) assume (ack_seen);
+        if (command_req && req_before) assume (command_op == op_before && command_addr == addr_before);
+        if (m_rsp_valid) assume (owed != 0);
+        if (owed != 0 && int'(owed_wait) >= RSP_WAIT) assume (m_rsp_valid);
+      end
+
+      // request up until acknowledge, acknowledge up after the request falls, and the time to
+      // ready again, in clk cycles
+      always @(posedge clk) begin
+        if (!started) begin
+          wait_reg <= '0;
+          free_wait_reg <= '0;
+        end else begin
+          wait_reg <= command_req && !ack && wait_reg != 8'hff ? wait_reg + 8'd1 : '0;
+          free_wait_reg <= !command_req && !ready && free_wait_reg != 8'hff ? free_wait_reg + 8'd1 : '0;
+        end
+        if (started) begin
+          assert (int'(wait_reg) <= 8 + RSP_WAIT);
+          assert (int'(free_wait_reg) <= 6);
+        end
+      end
+    end else begin : g_tck
+      logic req;
+      logic [3:0] op;
+      logic [31:0] addr;
+      logic [31:0] data;
+      logic [`PG_DBG_DR_W-1:0] capture_data;
+
+      pg_debug_tck #(
+          .NUM_CORES(1)
+      ) dut (
+          .jtag_tck        (clk),
+          .jtag_trst_n     (started),
+          .dbg_capture     (dbg_capture),
+          .dbg_update      (dbg_update),
+          .dbg_shift_data  (dbg_shift_data),
+          .dbg_capture_data(capture_data),
+          .command_req     (req),
+          .command_op      (op),
+          .command_addr    (addr),
+          .command_data    (data),
+          .command_ack     (command_ack),
+          .clock_ready     (clock_ready),
+          .result_op       (result_op),
+          .result_status   (result_status),
+          .result_data     (result_data),
+          .clock_halted    (1'b0)
+      );
+
+      // the clk side acknowledges only a request, holds the acknowledge while the request is
+      // up and drops it afterwards, and is ready only with no request and no acknowledge
+      logic req_before = 1'b0;
+      logic ack_before = 1'b0;
+      always @(posedge clk) begin
+        req_before <= req;
+        ack_before <= command_ack;
+        if (started) begin
+          if (command_ack && !ack_before) assume (req);
+          if (!command_ack && ack_before) assume (!req);
+          if (clock_ready) assume (!req && !command_ack);
+        end
+      end
+
+      // from the acknowledge to the request falling, and from the acknowledge falling and
+      // the ready rising to the side being free, in TCK cycles
+      logic free;
+      assign free = dut.state_reg == 2'd0 && dut.ready_sync;
+      always @(posedge clk) begin
+        if (!started) begin
+          wait_reg <= '0;
+          free_wait_reg <= '0;
+        end else begin
+          wait_reg <= req && command_ack && wait_reg != 8'hff ? wait_reg + 8'd1 : '0;
+          free_wait_reg <= !req && !command_ack && clock_ready && !free && free_wait_reg != 8'hff ?
+              free_wait_reg + 8'd1 : '0;
+        end
+        if (started) begin
+          assert (int'(wait_reg) <= 3);
+          assert (int'(free_wait_reg) <= 3);
+        end
+      end
+    end
+  endgenerate
+
+endmodule

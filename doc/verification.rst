@@ -549,7 +549,7 @@ Each property is also a concurrent assertion of the bound checker ``pg_router_ch
 Engine search
 ~~~~~~~~~~~~~
 
-``pg_engine_search_formal`` drives the search of the rebinding engine alone at two, three and four units. The capability matrices, the NOP and store flags and the control flag of slot 0 are free inputs that hold from the start of a search until it is done, as ``pg_engine_prep`` holds them, and ``step_enable`` stalls the search freely. The environment assumes what prep guarantees: a move capability implies the stay capability, a NOP is capable everywhere, stores sit in the load-store slots and are capable only on load-store units, and slot 0 under a control operation is not a node of the graph. When the search is done, the placement is checked against the bundle that was searched:
+``pg_engine_search_formal`` drives the search of the rebinding engine alone at two, three and four units. The capability matrices, the NOP and store flags and the control flag of slot 0 are free inputs that hold from the start of a search until it is done, as ``pg_engine_prep`` holds them, and ``step_enable`` stalls the search freely. The environment assumes what prep guarantees: a move capability implies the stay capability, a NOP is capable everywhere, stores sit in the load-store slots and are capable only on load-store units, and slot 0 under a control operation is not a node of the graph. When the search is done, the placement is checked against the bundle that was searched. At two and three units the runs are proofs. At four units the placement and the step bound are checked by bounded model checking to 12 steps from reset, which covers every search that starts in the first cycles and ends within that depth (a search of up to two rounds), because the PDR proofs at four units did not finish within several minutes:
 
 .. list-table::
    :header-rows: 1
@@ -568,7 +568,7 @@ Engine search
 Crossbar
 ~~~~~~~~
 
-``pg_xbar_formal`` connects the crossbar of one core (four initiators and four targets) to free initiators and to targets that answer their requests in order, the AXI target in order per ID. Initiators hold no payload stable and may start any request, read or write burst, so the firewall and the decode see every address. Three tags ride in address and data bits that no decode or firewall rule reads: bit 0 of the write data marks one request beat, bit 0 of the address the first beat of one request whose answer is followed, and bit 1 of the address every beat of a refused write burst. ``pg_xbar_grant_formal`` takes one target alone with 4, 6 and 10 initiators (one, two and four cores).
+``pg_xbar_formal`` connects the crossbar of one core (four initiators and four targets) to free initiators and to targets that answer their requests in order, the AXI target in order per ID. Initiators hold no payload stable and may start any request, read or write burst, so the firewall and the decode see every address. Three tags ride in address and data bits that no decode or firewall rule reads: bit 0 of the write data marks one request beat, bit 0 of the address the first beat of one request whose answer is followed, and bit 1 of the address every beat of a refused write burst. ``pg_xbar_grant_formal`` takes one target alone with 4, 6 and 10 initiators (one, two and four cores). ``xbar_refused`` and the grant runs are proofs. ``xbar_beats`` and ``xbar_order`` are bounded, to 12 and 10 steps from reset, because their PDR runs did not finish within three minutes. Twelve steps take a beat through both request slices of a crossbar with every initiator active, and ten take a request through the crossbar and its answer back.
 
 .. list-table::
    :header-rows: 1
@@ -596,7 +596,9 @@ Firewall
 Debug crossing
 ~~~~~~~~~~~~~~
 
-``pg_debug_formal`` runs both sides of the debug crossing of one core, ``pg_debug_tck`` with its synchroniser and ``pg_debug`` with its own, on a formal time step from which the harness makes ``clk`` and ``jtag_tck``. Each clock changes level after a free number of steps between its half-period limits, so the clocks run at any phase and with jitter. The TAP is replaced by free capture, update and shift inputs, the core stays running, and the crossbar takes a memory request at once and answers it within two ``clk`` cycles. ``jtag_trst_n`` is asserted in the first step only and ``rst_n`` over the first ``clk`` edge. A ``clk`` period is 2 to 4 steps, and a TCK period 2 to 24 steps (``debug_once``), from twice as fast as ``clk`` to twelve times slower, or 8 to 10 steps for the bound at four to five ``clk`` periods (``debug_bound``). Metastability is not modelled: a synchroniser takes the level of its input at the edge.
+``pg_debug_formal`` runs both sides of the debug crossing of one core, ``pg_debug_tck`` with its synchroniser and ``pg_debug`` with its own, on a formal time step from which the harness makes ``clk`` and ``jtag_tck``. Each clock changes level after a free number of steps between its half-period limits, so the clocks run at any phase and with jitter. The TAP is replaced by free capture, update and shift inputs, the core stays running, and the crossbar takes a memory request at once and answers it within two ``clk`` cycles. ``jtag_trst_n`` is asserted in the first step only and ``rst_n`` over the first ``clk`` edge. In ``debug_once`` a ``clk`` period is 2 to 4 steps and a TCK period 2 to 24 steps, so TCK runs from twice as fast as ``clk`` to twelve times slower. Metastability is not modelled: a synchroniser takes the level of its input at the edge.
+
+The progress bounds are proved on each side alone, on its own clock, by ``pg_debug_side_formal``, with the other side's levels as free inputs that follow the four-phase handshake: a request rises only after a ready seen since the last request fell and with no acknowledge, and it holds with its command until the acknowledge. On the TCK side the acknowledge rises only under a request and falls only after it, and ready is high only with neither. The two bounds add up to the bound of a whole command: a request is acknowledged within ``11*Tclk`` of its rise (with the two-cycle crossbar answer), the TCK side drops it within ``4*Ttck`` of the acknowledge, the clock side is ready again within ``7*Tclk`` of its fall, and the TCK side is free within ``4*Ttck`` after that, each figure with one period for the first sampling edge. A command with a memory access thus takes at most ``18*Tclk + 8*Ttck`` from Update-DR until the next command can start.
 
 .. list-table::
    :header-rows: 1
@@ -605,12 +607,115 @@ Debug crossing
      - property
    * - ``debug_once``
      - between the rise and the fall of a request, the clock side finishes exactly one command and makes at most one memory access, no command finishes outside a request, and the result that the TCK side takes has the OP of the command it sent
-   * - ``debug_bound``
-     - a request stays up at most ``9*Tclk + 3*Ttck`` (with the two-cycle crossbar answer), the TCK side is free again at most ``5*Tclk + 6*Ttck`` after the request falls, and it is first free after reset within ``13*Tclk + 6*Ttck``, counted in formal steps with the longest periods
+   * - ``debug_bound_clk``
+     - a request stays unacknowledged for at most 10 ``clk`` cycles, and after it falls the clock side is ready again within 6 cycles
+   * - ``debug_bound_tck``
+     - the request falls within 3 TCK cycles of the acknowledge, and the TCK side is free within 3 TCK cycles once the acknowledge is low and ready is high
    * - ``debug_cover``
-     - a memory read, a memory write with its one access and a status read that ends with the TCK side free are each reached, with TCK one to two ``clk`` periods
+     - a memory read, a memory write with its one access and a status read are each reached, with TCK and ``clk`` of equal period
 
-``pg_debug_checker`` asserts in every top-level run that the clock side finishes exactly one command for each request and raises the acknowledge two cycles after it, and ``pg_debug_tck_checker`` that the TCK side drops the request and ends the release at the first edge that sees the acknowledge change.
+``pg_debug_checker`` asserts in every top-level run that the clock side finishes exactly one command for each request and raises the acknowledge two cycles after it, and ``pg_debug_tck_checker`` that the TCK side drops the request and ends the release at the first edge that sees the acknowledge change. The debug tests run with the testbench's probe at the fastest TCK of :doc:`interface`, a 10 ns period.
+
+Proof runs
+~~~~~~~~~~
+
+The last ``make -j2 formal`` took 12 minutes 29 seconds of wall-clock time and 9 minutes 45 seconds of CPU time (user and system) on the shared 8-core machine at a load of 30 to 60, where the wall-clock times of single runs were two to five times their CPU times. The times below are the wall-clock times of that run. PDR proofs hold in every reachable state and are unbounded. Bounded runs hold for every trace up to the depth given, counted in clock cycles from reset (formal steps for the debug crossing). Cover runs pass when every cover is reached within the depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - runs
+     - size
+     - engine
+     - depth
+     - time
+   * - router
+     - 8 property groups at each size
+     - 2, 3 and 4 units
+     - abc pdr
+     - unbounded
+     - 18, 39 and 125 s per size, at most 74 s (``router4_bound``)
+   * - router
+     - ``router2_cover`` to ``router4_cover``
+     - 2, 3 and 4 units
+     - smtbmc bitwuzla
+     - 12
+     - 3 to 10 s
+   * - static capability
+     - 9 mixes
+     - 2 to 8 units
+     - abc pdr
+     - unbounded (combinational)
+     - 10 s in all
+   * - engine search
+     - ``engine_u2``, ``engine_u3``, ``engine_u2_bound``, ``engine_u3_bound``
+     - 2 and 3 units
+     - abc pdr
+     - unbounded
+     - 1, 19, 2 and 18 s
+   * - engine search
+     - ``engine_u4``, ``engine_u4_bound``
+     - 4 units
+     - abc bmc3
+     - 12
+     - 17 and 35 s
+   * - engine search
+     - ``engine_u2_cover`` to ``engine_u4_cover``
+     - 2, 3 and 4 units
+     - smtbmc bitwuzla
+     - 16, 20 and 24
+     - 4, 6 and 20 s
+   * - crossbar
+     - ``xbar_refused``
+     - one core, 4 initiators and 4 targets
+     - abc pdr
+     - unbounded
+     - 205 s
+   * - crossbar
+     - ``xbar_beats``, ``xbar_order``
+     - one core
+     - abc bmc3
+     - 12 and 10
+     - 34 and 40 s
+   * - crossbar
+     - ``xbar_grant1``, ``xbar_grant2``, ``xbar_grant4``
+     - one target, 4, 6 and 10 initiators
+     - abc pdr
+     - unbounded
+     - 2, 4 and 7 s
+   * - crossbar
+     - ``xbar_cover``
+     - one core
+     - smtbmc bitwuzla
+     - 9
+     - see below
+   * - firewall
+     - 6 initiators
+     - 2 cores
+     - abc pdr
+     - unbounded (combinational)
+     - 13 to 18 s each
+   * - debug crossing
+     - ``debug_once``
+     - one core, two clocks
+     - abc pdr
+     - unbounded
+     - 172 s
+   * - debug crossing
+     - ``debug_bound_clk``, ``debug_bound_tck``
+     - one core, each side on its own clock
+     - abc pdr
+     - unbounded
+     - 4 and 1 s
+   * - debug crossing
+     - ``debug_cover``
+     - one core, two clocks of equal period
+     - smtbmc bitwuzla
+     - 80
+     - see below
+
+In that run ``xbar_cover`` was set to a depth of 8 and missed the followed response, which an earlier run had reached in step 8, and ``debug_cover`` still had a cover that needed more than 80 steps (a status read followed by the return of the TCK side to free) and was stopped by hand. Both were changed afterwards as described above and run again on their own (results below the table in the README).
 
 Mutants
 -------

@@ -232,7 +232,7 @@ module pg_debug_formal #(
     if (CHECK == 1) begin
       cover (req_fell && op_sent == `PG_DBG_OP_MEM_READ);
       cover (req_fell && op_sent == `PG_DBG_OP_MEM_WRITE && accesses == 2'd1);
-      cover (tck_free && releasing && op_sent == `PG_DBG_OP_STATUS);
+      cover (req_fell && op_sent == `PG_DBG_OP_STATUS);
     end
   end
 

@@ -13,7 +13,7 @@ bounded: mode bmc
 beats: depth 12
 order: depth 10
 cover: mode cover
-cover: depth 8
+cover: depth 9
 
 [engines]
 prove: abc pdr

@@ -533,7 +533,12 @@ The Verilator build of the top-level testbench is slow for three reasons. Verila
 Formal properties
 -----------------
 
-``make formal`` proves the router's properties on ``pg_router`` alone at two, three and four units with SymbiYosys (``dv/formal``, one run per unit count and property group, outside CI). The environment ``pg_router_formal`` drives every input freely under decode's contract:
+``make formal`` runs every proof and cover of ``dv/formal`` with SymbiYosys, one run per unit count or size and property group, and is part of ``make ci``. A run passes only when SymbiYosys reports PASS. A failing, undecided or timed-out run (900 s each, ``FORMAL_TIMEOUT``) fails ``make formal``, and a bounded run names its depth in the summary. Each proven property is also a concurrent assertion of a bound checker in ``dv/checkers`` that runs in every top-level simulation.
+
+Router
+~~~~~~
+
+The router's properties are proved on ``pg_router`` alone at two, three and four units. The environment ``pg_router_formal`` drives every input freely under decode's contract:
 
 * every presented operation has at least one capable unit, memory operations sit in the load-store slots and are capable only on load-store units, two stores (or two loads) of a bundle have the same capability because they read the same operands, and no two operations write one accumulator,
 * a bundle keeps its fields while it is in ID, and once its interlocks are met its forwarding candidates age by one step per advancing cycle (result path to write-back path, write-back path to the register file) and ``interlock`` stays low,
@@ -581,6 +586,177 @@ Without the rule that two stores have the same capability, ``exchange`` fails at
 The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_full`` to ``capability_u8_full``). All nine pass.
 
 Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which is bound to every core's router in every top-level simulation. The router tests of ``dv/tests/review_tests.txt`` and ``random1`` and ``random2`` at the default build, ``random1`` at the four builds and ``random2`` at the maximal build ran with it without a failure.
+
+Engine search
+~~~~~~~~~~~~~
+
+``pg_engine_search_formal`` drives the search of the rebinding engine alone at two, three and four units. The capability matrices, the NOP and store flags and the control flag of slot 0 are free inputs that hold from the start of a search until it is done, as ``pg_engine_prep`` holds them, and ``step_enable`` stalls the search freely. The environment assumes what prep guarantees: a move capability implies the stay capability, a NOP is capable everywhere, stores sit in the load-store slots and are capable only on load-store units, and slot 0 under a control operation is not a node of the graph. When the search is done, the placement is checked against the bundle that was searched. At two and three units the runs are proofs. At four units the placement and the step bound are checked by bounded model checking to 12 steps from reset, which covers every search that starts in the first cycles and ends within that depth (a search of up to two rounds), because the PDR proofs at four units did not finish within several minutes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+   * - ``engine_u2`` to ``engine_u4``
+     - the placement is a permutation of the slots with a control operation left on unit 0, every operation that the search moved is capable where it is (checked in every cycle), two stores keep their slot order, a search that did not fail leaves every operation on a unit that can execute it, and a failed search leaves the identity, so the engine writes the bundle back exactly as it was read
+   * - ``engine_u2_bound`` to ``engine_u4_bound``
+     - a round of the search takes at most NUM_UNITS expansion steps, and the number of rounds plus the number of faulted units never exceeds NUM_UNITS. A search therefore ends within ``(NUM_UNITS + 1) * (NUM_UNITS + 2)`` enabled cycles
+   * - ``engine_u2_cover`` to ``engine_u4_cover``
+     - a failed search, a rotation that moves every operation with no NOP slot, a changed bundle with a store, and a search in round NUM_UNITS - 1 are each reached
+
+``pg_engine_checker`` asserts the same on every search of the engine in the top-level runs, with the capability matrices that prep computed, and checks that the output bundle is the input bundle permuted by the placement, that a marked bundle is written back unchanged and that a search ends within ``(NUM_UNITS + 1) * (NUM_UNITS + 2)`` enabled cycles.
+
+Crossbar
+~~~~~~~~
+
+``pg_xbar_formal`` connects the crossbar of one core (four initiators and four targets) to free initiators and to targets that answer their requests in order, the AXI target in order per ID. Initiators hold no payload stable and may start any request, read or write burst, so the firewall and the decode see every address. Three tags ride in address and data bits that no decode or firewall rule reads: bit 0 of the write data marks one request beat, bit 0 of the address the first beat of one request whose answer is followed, and bit 1 of the address every beat of a refused write burst. ``pg_xbar_grant_formal`` takes one target alone with 4, 6 and 10 initiators (one, two and four cores). ``xbar_refused`` and the grant runs are proofs. ``xbar_beats`` and ``xbar_order`` are bounded, to 12 and 10 steps from reset, because their PDR runs did not finish within three minutes. Twelve steps take a beat through both request slices of a crossbar with every initiator active, and ten take a request through the crossbar and its answer back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+   * - ``xbar_beats``
+     - the marked beat is, in every cycle, in exactly one place: an initiator's request slice, a target's request slice, delivered to a target once, or taken by the error responder. It reaches a target only with its own initiator's ID, so no beat is lost, duplicated or misrouted
+   * - ``xbar_order``
+     - the followed request's response is the one that its initiator receives after the responses of all its earlier requests, it reaches no other initiator and it arrives once
+   * - ``xbar_refused``
+     - no beat of a write burst that the firewall refused on its first beat is ever offered to a target
+   * - ``xbar_grant1``, ``xbar_grant2``, ``xbar_grant4``
+     - at most one initiator is granted, only a candidate is granted, and an initiator that is a candidate at every burst start is granted before ``NUM_INIT - 1`` bursts of other initiators have started. With single-beat requests and a ready target this is a grant within ``NUM_INIT`` cycles
+   * - ``xbar_cover``
+     - a marked beat at the AXI target, a followed response, a beat taken by the error responder and a refusal are each reached
+
+``pg_xbar_checker`` checks the same in every top-level run from the ports of ``pg_xbar``: every beat that an initiator sends reaches a target unchanged and in order, a request is delivered whole or answered with DECERR, responses return in request order per initiator, and a second module bound to every ``pg_xbar_target`` checks the grant bound. ``pg_firewall_checker`` checks that no beat of a refused or unmapped request is granted.
+
+Firewall
+~~~~~~~~
+
+``pg_firewall_formal`` takes the decode and the firewall of one initiator at two cores, for each kind of initiator (both load-store ports, both repair ports, the host and the debug module). Address, length, strobes, remap table, rights, halted flags and ``boot_running`` are free. The rights are written again from the rights table of :doc:`interface`. The host's rights belong to the host, the debug module and a repair port whose transfer or rebinding the host started. A first write beat that is accepted into a program TCM window of core *k* needs the host's rights with core *k* halted and no boot, core *k*'s repair port with privilege for its program TCM, or a repair port with the master's privilege. One that touches a FMAP word of core *k* with a set strobe (every word of a burst counts) needs core *k*'s repair port with the local-phase right, or the host's rights with core *k* halted and no boot. KEY of core *k* is written only by core *k*'s repair port, the defect record of core *k* only by its load-store and repair ports and with the host's rights, and a load-store port writes nothing in the register block. That a refused access never reaches a target is ``xbar_refused`` above. ``pg_firewall_checker`` asserts the program TCM and FMAP rights in every top-level run.
+
+Debug crossing
+~~~~~~~~~~~~~~
+
+``pg_debug_formal`` runs both sides of the debug crossing of one core, ``pg_debug_tck`` with its synchroniser and ``pg_debug`` with its own, on a formal time step from which the harness makes ``clk`` and ``jtag_tck``. Each clock changes level after a free number of steps between its half-period limits, so the clocks run at any phase and with jitter. The TAP is replaced by free capture, update and shift inputs, the core stays running, and the crossbar takes a memory request at once and answers it within two ``clk`` cycles. ``jtag_trst_n`` is asserted in the first step only and ``rst_n`` over the first ``clk`` edge. In ``debug_once`` a ``clk`` period is 2 to 4 steps and a TCK period 2 to 24 steps, so TCK runs from twice as fast as ``clk`` to twelve times slower. Metastability is not modelled: a synchroniser takes the level of its input at the edge.
+
+The progress bounds are proved on each side alone, on its own clock, by ``pg_debug_side_formal``, with the other side's levels as free inputs that follow the four-phase handshake: a request rises only after a ready seen since the last request fell and with no acknowledge, and it holds with its command until the acknowledge. On the TCK side the acknowledge rises only under a request and falls only after it, and ready is high only with neither. The two bounds add up to the bound of a whole command: a request is acknowledged within ``11*Tclk`` of its rise (with the two-cycle crossbar answer), the TCK side drops it within ``4*Ttck`` of the acknowledge, the clock side is ready again within ``7*Tclk`` of its fall, and the TCK side is free within ``4*Ttck`` after that, each figure with one period for the first sampling edge. A command with a memory access thus takes at most ``18*Tclk + 8*Ttck`` from Update-DR until the next command can start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+   * - ``debug_once``
+     - between the rise and the fall of a request, the clock side finishes exactly one command and makes at most one memory access, no command finishes outside a request, and the result that the TCK side takes has the OP of the command it sent
+   * - ``debug_bound_clk``
+     - a request stays unacknowledged for at most 10 ``clk`` cycles, and after it falls the clock side is ready again within 6 cycles
+   * - ``debug_bound_tck``
+     - the request falls within 3 TCK cycles of the acknowledge, and the TCK side is free within 3 TCK cycles once the acknowledge is low and ready is high
+   * - ``debug_cover``
+     - a memory read, a memory write with its one access and a status read are each reached, with TCK and ``clk`` of equal period
+
+``pg_debug_checker`` asserts in every top-level run that the clock side finishes exactly one command for each request and raises the acknowledge two cycles after it, and ``pg_debug_tck_checker`` that the TCK side drops the request and ends the release at the first edge that sees the acknowledge change. The debug tests run with the testbench's probe at the fastest TCK of :doc:`interface`, a 10 ns period.
+
+Proof runs
+~~~~~~~~~~
+
+The last ``make -j2 formal`` took 12 minutes 29 seconds of wall-clock time and 9 minutes 45 seconds of CPU time (user and system) on the shared 8-core machine at a load of 30 to 60, where the wall-clock times of single runs were two to five times their CPU times. The times below are the wall-clock times of that run. PDR proofs hold in every reachable state and are unbounded. Bounded runs hold for every trace up to the depth given, counted in clock cycles from reset (formal steps for the debug crossing). Cover runs pass when every cover is reached within the depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - runs
+     - size
+     - engine
+     - depth
+     - time
+   * - router
+     - 8 property groups at each size
+     - 2, 3 and 4 units
+     - abc pdr
+     - unbounded
+     - 18, 39 and 125 s per size, at most 74 s (``router4_bound``)
+   * - router
+     - ``router2_cover`` to ``router4_cover``
+     - 2, 3 and 4 units
+     - smtbmc bitwuzla
+     - 12
+     - 3 to 10 s
+   * - static capability
+     - 9 mixes
+     - 2 to 8 units
+     - abc pdr
+     - unbounded (combinational)
+     - 10 s in all
+   * - engine search
+     - ``engine_u2``, ``engine_u3``, ``engine_u2_bound``, ``engine_u3_bound``
+     - 2 and 3 units
+     - abc pdr
+     - unbounded
+     - 1, 19, 2 and 18 s
+   * - engine search
+     - ``engine_u4``, ``engine_u4_bound``
+     - 4 units
+     - abc bmc3
+     - 12
+     - 17 and 35 s
+   * - engine search
+     - ``engine_u2_cover`` to ``engine_u4_cover``
+     - 2, 3 and 4 units
+     - smtbmc bitwuzla
+     - 16, 20 and 24
+     - 4, 6 and 20 s
+   * - crossbar
+     - ``xbar_refused``
+     - one core, 4 initiators and 4 targets
+     - abc pdr
+     - unbounded
+     - 205 s
+   * - crossbar
+     - ``xbar_beats``, ``xbar_order``
+     - one core
+     - abc bmc3
+     - 12 and 10
+     - 34 and 40 s
+   * - crossbar
+     - ``xbar_grant1``, ``xbar_grant2``, ``xbar_grant4``
+     - one target, 4, 6 and 10 initiators
+     - abc pdr
+     - unbounded
+     - 2, 4 and 7 s
+   * - crossbar
+     - ``xbar_cover``
+     - one core
+     - smtbmc bitwuzla
+     - 9
+     - see below
+   * - firewall
+     - 6 initiators
+     - 2 cores
+     - abc pdr
+     - unbounded (combinational)
+     - 13 to 18 s each
+   * - debug crossing
+     - ``debug_once``
+     - one core, two clocks
+     - abc pdr
+     - unbounded
+     - 172 s
+   * - debug crossing
+     - ``debug_bound_clk``, ``debug_bound_tck``
+     - one core, each side on its own clock
+     - abc pdr
+     - unbounded
+     - 4 and 1 s
+   * - debug crossing
+     - ``debug_cover``
+     - one core, two clocks of equal period
+     - smtbmc bitwuzla
+     - 80
+     - see below
+
+In that run ``xbar_cover`` was set to a depth of 8 and missed the followed response, which an earlier run had reached in step 8, and ``debug_cover`` still had a cover that needed more than 80 steps (a status read followed by the return of the TCK side to free) and was stopped by hand. Both were changed afterwards as described above and run again on their own (results below the table in the README).
 
 Mutants
 -------

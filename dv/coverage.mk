@@ -11,14 +11,20 @@ COV_JOBS ?= 2
 COV_GROUPS ?= 8
 COV_TIMED := python3 dv/coverage/timed.py
 
-# runs of each build, chosen for what they reach within the CI time (doc/verification.rst, Coverage)
-COV_RUNS_default ?= $(DV_RUNS_default)
-COV_RUNS_minimal ?= $(DV_RUNS_minimal)
-COV_RUNS_maximal ?= $(DV_RUNS_maximal)
-COV_RUNS_hetero ?= $(DV_RUNS_hetero)
+# runs of each build, chosen for what they reach within the CI time (doc/verification.rst, Coverage):
+# the single core's instruction set, debug and host paths at the minimal build, the router modes,
+# firewall and multicore runs at the default build, task moves at the heterogeneous build, and
+# units 6 and 7 at the maximal build
+COV_RUNS_minimal ?= ecc jtag host core_debug smoke debug_bringup isa_illegal isa_ctrl axi_err irq_precise \
+  irq_priority isa_alu
+COV_RUNS_default ?= fault_random1 fault_random2 router_reroute router_unit0_control router_multi_cycle_split \
+  router_forwarding_fault router_unrepairable router_hold_paths firewall jtag_reset_debug_access irq_follows_task \
+  multicore random1
+COV_RUNS_hetero ?= boot_single_multiplier router_reroute fault_random1
+COV_RUNS_maximal ?= isa_alu fault_random1
 
 # unit testbench runs (dv/unit/unit.mk), each build with the cover checkers of its unit
-COV_UNIT_RUNS ?= coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xbar-1 xbar8-1 engine6-1 lsu-1 exec-1 capture-1 secded-1 selftest-1
+COV_UNIT_RUNS ?= coord-1 irq-1 xbar-2 xbar-6 engine6-1 lsu-1 exec-1 capture-1 selftest-1
 COV_UNIT_COVERS_coord := dv/checkers/pg_cover_coord.sv
 COV_UNIT_COVERS_irq := dv/checkers/pg_cover_irq.sv
 COV_UNIT_COVERS_xbar := dv/checkers/pg_cover_firewall.sv

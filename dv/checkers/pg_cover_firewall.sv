@@ -41,8 +41,6 @@ module pg_cover_firewall #(
   } rule_t;
 
   rule_t rule;
-  logic [2:0] word_class;
-  logic word_refusal;
 
   wire [NC-1:0] dtcm = target[NC-1:0];
   wire [NC-1:0] ptcm = target[2*NC-1:NC];
@@ -76,36 +74,45 @@ module pg_cover_firewall #(
     }
   endgroup
 
-  // register words by class (host, boot, halted, fault map, key), written and refused
-  covergroup cg_word;
-    cp_class: coverpoint word_class {
-      bins host = {1};
-      bins boot = {2};
-      bins halted = {3};
-      bins fmap = {4};
-      bins key = {5};
-    }
-    cp_refused: coverpoint word_refusal;
-    x_class_refused: cross cp_class, cp_refused;
-  endgroup
+  // register words by class, taken and refused, for single-beat register writes of a non-load-store port
+  localparam [2:0] CLASS_HOST = 3'd1;
+  localparam [2:0] CLASS_BOOT = 3'd2;
+  localparam [2:0] CLASS_HALTED = 3'd3;
+  localparam [2:0] CLASS_FMAP = 3'd4;
+  localparam [2:0] CLASS_KEY = 3'd5;
 
-  cg_rule cov_rule = new;
-  cg_word cov_word = new;
+  logic [7:0] class_taken;
+  logic [7:0] class_refused;
 
-  always @(posedge clk) begin
-    if (rst_n && first_write) begin
-      if (rule != NO_RULE) begin
-        cov_rule.sample();
-      end
-      if (target[REG_TARGET] && !IS_LSU && len == '0) begin
-        for (int lane = 0; lane < 4; lane++) begin
-          if (wstrb[4*lane+:4] != '0) begin
-            word_class = word_classes[6*lane+3+:3];
-            word_refusal = word_refused[lane];
-            cov_word.sample();
-          end
+  always_comb begin
+    class_taken = '0;
+    class_refused = '0;
+    if (first_write && target[REG_TARGET] && !IS_LSU && len == '0) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (wstrb[4*lane+:4] != '0) begin
+          if (word_refused[lane]) class_refused[word_classes[6*lane+3+:3]] = 1'b1;
+          else class_taken[word_classes[6*lane+3+:3]] = 1'b1;
         end
       end
+    end
+  end
+
+  c_host_taken : cover property (@(posedge clk) disable iff (!rst_n) class_taken[CLASS_HOST]);
+  c_host_refused : cover property (@(posedge clk) disable iff (!rst_n) class_refused[CLASS_HOST]);
+  c_boot_taken : cover property (@(posedge clk) disable iff (!rst_n) class_taken[CLASS_BOOT]);
+  c_boot_refused : cover property (@(posedge clk) disable iff (!rst_n) class_refused[CLASS_BOOT]);
+  c_halted_taken : cover property (@(posedge clk) disable iff (!rst_n) class_taken[CLASS_HALTED]);
+  c_halted_refused : cover property (@(posedge clk) disable iff (!rst_n) class_refused[CLASS_HALTED]);
+  c_fmap_taken : cover property (@(posedge clk) disable iff (!rst_n) class_taken[CLASS_FMAP]);
+  c_fmap_refused : cover property (@(posedge clk) disable iff (!rst_n) class_refused[CLASS_FMAP]);
+  c_key_taken : cover property (@(posedge clk) disable iff (!rst_n) class_taken[CLASS_KEY]);
+  c_key_refused : cover property (@(posedge clk) disable iff (!rst_n) class_refused[CLASS_KEY]);
+
+  cg_rule cov_rule = new;
+
+  always @(posedge clk) begin
+    if (rst_n && first_write && rule != NO_RULE) begin
+      cov_rule.sample();
     end
   end
 

@@ -3,7 +3,9 @@
 COV_BUILD ?= $(DV_BUILD)/coverage
 COV_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.tsv
-COV_CONFIGS ?= minimal hetero default maximal
+# CI measures the minimal build alone, because the verilation of the default build did not finish
+# within the CI time (doc/verification.rst, Coverage); the four builds are minimal hetero default maximal
+COV_CONFIGS ?= minimal
 COV_FLAGS ?= $(filter-out --binary,$(DV_VERILATOR_FLAGS)) --cc --exe --main --timing --coverage-line --coverage-user \
   dv/coverage/coverage.vlt
 COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -16,7 +18,8 @@ COV_TIMED := python3 dv/coverage/timed.py
 # firewall and multicore runs at the default build, task moves at the heterogeneous build, and
 # units 6 and 7 at the maximal build
 COV_RUNS_minimal ?= ecc jtag host core_debug smoke debug_bringup isa_illegal isa_ctrl axi_err irq_precise \
-  irq_priority isa_alu
+  irq_priority isa_alu router_reroute router_unit0_control router_unrepairable fault_random1 fault_random2 \
+  firewall jtag_reset_debug_access
 COV_RUNS_default ?= fault_random1 fault_random2 router_reroute router_unit0_control router_multi_cycle_split \
   router_forwarding_fault router_unrepairable router_hold_paths firewall jtag_reset_debug_access irq_follows_task \
   multicore random1

@@ -111,7 +111,19 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | whole default cluster, worst setup slack per unit (endpoint group) | core stages: IF1 +224, IF2 +249, ID +254, ID boundary registers +297, RR +1,028, EX1 +208, EX2 +245, load-store unit +500. Self-test units +1,013, crossbar +838, AXI4 manager +1,296, host port +1,357, register block +1,175, interrupt controller +681, coordinator +1,025, transfer controllers +474, repair ports +1,381, engines +950, TAP +5,763 and debug TCK side +19,360 (20 ns TCK), debug clk side +1,011 ps | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The timing figures are from synthesis with ideal clocks and no wires. Place and route has not been run.
+The synthesis figures above are timed with ideal clocks and no wires. The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the TCK of the cluster constraints. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair. Area is that of all instances with the RAM macros, and utilization its share of the core area.
+
+| block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
+|---|---|---|---|---|---|
+| one core, default build | 133,891 cells, 12 macros, 54,837 um2, 48.6% | 136,141 of 136,141, 0 | +84.5 ps, +30.1 ps (0, 0) | +784.6 ps, +7.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| cluster at the minimal build (1 core, 2 units, 32 registers; `PNR_CLUSTER_BUILD=minimal`) | 145,687 cells, 12 macros, 56,640 um2, 49.2% | 146,279 of 146,279, 0 | +368.6 ps, +40.2 ps (0, 0) | +1,121.1 ps, +16.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+
+The whole default cluster was not laid out (known issues). The first layout of the core missed hold at BC by 10.2 ps (TNS -85.7 ps) at the data pins of the program TCM macros, with hold repaired to zero margin. The figures above are from the second, which repairs hold with 25 ps to spare.
+
+| check | result | target | make target |
+|---|---|---|---|
+| synthesized default cluster (netlist of `make synth`, 627,507 cells) in simulation from unknown register values, platform cell models, no specify blocks: smoke test (boot from the task table over AXI, a program on each core) compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters. The register-by-register comparison of the retire monitor needs RTL nets and is left out | pass, 553 checks, 17,651 cycles, 8 minutes | pass | `make gate-smoke` |
+| the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks | pass | `make gate-reset` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
 
@@ -139,4 +151,4 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet. `make coverage` is not part of `make ci`, because it misses the target and would take about as long again as the rest of CI |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
-| place and route, equivalence checking, gate-level simulation | not run yet |
+| layout of the whole default cluster | `make pnr` lays out the cluster at the minimal build. The whole default cluster (627,507 cells, 48 RAM macros) was started first on 4 threads and after 10 minutes was in global placement (iteration 160, overflow 0.21). With the core's stage times that projects well past an hour, so the run was stopped. Its timing is known from synthesis only (`make synth`) |

@@ -18,6 +18,7 @@ rtl/core/pg_accfile.v
 rtl/core/pg_exec.v
 rtl/core/pg_misr.v
 rtl/core/pg_selftest_signatures.v
+rtl/core/pg_selftest_topoff.v
 rtl/core/pg_selftest_pattern.v
 rtl/core/pg_selftest_bus.v
 rtl/core/pg_selftest.v

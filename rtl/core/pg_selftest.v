@@ -56,7 +56,7 @@ module pg_selftest #(
   localparam [SESSION_W-1:0] LAST_SESSION = `PG_SESSIONS_MAX - 1;
   localparam [PATTERN_W-1:0] CORNER_END = `PG_CORNER_PATTERNS;
   localparam [PATTERN_W-1:0] WALK_END = `PG_CORNER_PATTERNS + `PG_WALK_PATTERNS;
-  localparam [PATTERN_W-1:0] OPERATOR_PATTERNS = WALK_END + `PG_RANDOM_PATTERNS;
+  localparam [PATTERN_W-1:0] RANDOM_END = WALK_END + `PG_RANDOM_PATTERNS;
   localparam [PATTERN_W-1:0] PORT_PATTERNS = `PG_PORT_PATTERNS;
   localparam [2:0] DRAIN_CYCLES = 3'd6;
 
@@ -92,11 +92,13 @@ module pg_selftest #(
   wire [2:0] producer = path_index[4:2];
   wire is_mac_session = is_operator && (operator == `PG_OPERATOR_MAC);
 
-  // units taking part, and producers that can pass a value through unchanged
+  // units taking part, and producers that can pass a value through unchanged with an operator
+  // whose own session passed: the ALU, else the shifter
   wire [NU-1:0] has_operator;
-  wire [NU-1:0] has_alu;
-  wire [NU-1:0] can_produce;
+  wire [NU-1:0] alu_clean;
+  wire [NU-1:0] shift_clean;
   wire [NU-1:0] producer_select;
+  reg [NU*3-1:0] fmap_op_reg;
 
   genvar u;
   generate
@@ -105,16 +107,50 @@ module pg_selftest #(
 
       assign has_operator[u] = (operator == `PG_OPERATOR_MAC) ? OPS[`PG_OPS_MAC] :
           (operator == `PG_OPERATOR_SHIFT) ? OPS[`PG_OPS_SHIFT] : OPS[`PG_OPS_ALU];
-      assign has_alu[u] = OPS[`PG_OPS_ALU];
-      assign can_produce[u] = OPS[`PG_OPS_ALU] || OPS[`PG_OPS_SHIFT];
+      assign alu_clean[u] = OPS[`PG_OPS_ALU] && !fmap_op_reg[3*u+`PG_OPERATOR_ALU];
+      assign shift_clean[u] = OPS[`PG_OPS_SHIFT] && !fmap_op_reg[3*u+`PG_OPERATOR_SHIFT];
       assign producer_select[u] = producer == u;
     end
   endgenerate
 
+  // a forwarding session whose producer has no such operator is skipped, so that a fault that its
+  // operator session found marks no path
+  wire producer_alu = |(producer_select & alu_clean);
+  wire producer_shift = |(producer_select & shift_clean);
   wire [NU-1:0] taking_part = is_operator ? has_operator : {NU{1'b1}};
-  wire skip_session = is_path && !(|(producer_select & can_produce));
+  wire skip_session = is_path && !producer_alu && !producer_shift;
   wire [1:0] last_phase = is_path ? {path, !path} : 2'd0;
-  wire [PATTERN_W-1:0] pattern_count = is_operator ? OPERATOR_PATTERNS : PORT_PATTERNS;
+
+  // top-off patterns of the generated table follow the random ones in operator sessions
+  wire [8:0] topoff_count;
+  wire [2:0] topoff_op;
+  wire [3:0] topoff_fn;
+  wire [4:0] topoff_select;
+  wire [31:0] topoff_a;
+  wire [31:0] topoff_b;
+  wire [31:0] topoff_imm;
+  wire topoff_load;
+  wire [`PG_ACC_W-1:0] topoff_acc;
+  wire topoff = is_operator && (pattern_reg >= RANDOM_END);
+  // at most 256 top-off patterns, so the index is the low byte of the offset
+  wire [7:0] topoff_index = pattern_reg[7:0] - RANDOM_END[7:0];
+
+  pg_selftest_topoff u_topoff (
+      .operator (operator),
+      .index    (topoff_index),
+      .count    (topoff_count),
+      .op       (topoff_op),
+      .fn       (topoff_fn),
+      .select   (topoff_select),
+      .operand_a(topoff_a),
+      .operand_b(topoff_b),
+      .immediate(topoff_imm),
+      .acc_load (topoff_load),
+      .acc_value(topoff_acc)
+  );
+
+  wire [PATTERN_W-1:0] pattern_count = is_operator ? RANDOM_END + {{(PATTERN_W - 9) {1'b0}}, topoff_count} :
+      PORT_PATTERNS;
   wire last_pattern = pattern_reg == pattern_count - 1'b1;
 
   // pattern generator
@@ -134,6 +170,15 @@ module pg_selftest #(
       .corner(pattern_reg < CORNER_END),
       .walk((pattern_reg >= CORNER_END) && (pattern_reg < WALK_END)),
       .pattern_index(pattern_reg[5:0]),
+      .topoff(topoff),
+      .topoff_op(topoff_op),
+      .topoff_fn(topoff_fn),
+      .topoff_select(topoff_select),
+      .topoff_a(topoff_a),
+      .topoff_b(topoff_b),
+      .topoff_imm(topoff_imm),
+      .topoff_load(topoff_load),
+      .topoff_acc(topoff_acc),
       .next_state(lfsr_next),
       .value(pattern_value),
       .operand_a(pattern_a),
@@ -271,10 +316,10 @@ module pg_selftest #(
   reg [`PG_SLOT_W-1:0] producer_slot;
   integer unit;
 
-  // a unit without an alu passes the value through its shifter
+  // a producer without a passing alu passes the value through its shifter
   always @* begin
     producer_slot = {`PG_SLOT_W{1'b0}};
-    if (|(producer_select & has_alu)) begin
+    if (producer_alu) begin
       producer_slot[`PG_F_CLASS] = `PG_CLASS_ALU;
       producer_slot[`PG_F_OP] = `PG_ALU_RR;
       producer_slot[`PG_F_FN] = `PG_FN_MOV;
@@ -411,7 +456,6 @@ module pg_selftest #(
   endgenerate
 
   // diagnosis
-  reg [NU*3-1:0] fmap_op_reg;
   reg [NU*2-1:0] fmap_mux_reg;
   reg [NU*NU*4-1:0] fmap_path_reg;
   wire checking = (state_reg == ST_CHECK) && !skip_session;

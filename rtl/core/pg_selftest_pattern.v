@@ -6,6 +6,16 @@ module pg_selftest_pattern (
     input  wire                  corner,
     input  wire                  walk,
     input  wire [           5:0] pattern_index,
+    // a top-off pattern of the generated table replaces the drawn one
+    input  wire                  topoff,
+    input  wire [           2:0] topoff_op,
+    input  wire [           3:0] topoff_fn,
+    input  wire [           4:0] topoff_select,
+    input  wire [          31:0] topoff_a,
+    input  wire [          31:0] topoff_b,
+    input  wire [          31:0] topoff_imm,
+    input  wire                  topoff_load,
+    input  wire [ `PG_ACC_W-1:0] topoff_acc,
     output wire [          31:0] next_state,
     output wire [          31:0] value,
     output reg  [          31:0] operand_a,
@@ -49,20 +59,27 @@ module pg_selftest_pattern (
     end
   endfunction
 
+  reg [`PG_ACC_W-1:0] corner_acc;
+
   always @* begin
     case (z[15:13])
-      3'd0: acc_value = 40'h00_0000_0000;
-      3'd1: acc_value = 40'hFF_FFFF_FFFF;
-      3'd2: acc_value = 40'h7F_FFFF_FFFF;
-      3'd3: acc_value = 40'h80_0000_0000;
-      3'd4: acc_value = 40'h00_7FFF_FFFF;
-      3'd5: acc_value = 40'hFF_8000_0000;
-      3'd6: acc_value = 40'h00_8000_0000;
-      default: acc_value = 40'h55_AAAA_5555;
+      3'd0: corner_acc = 40'h00_0000_0000;
+      3'd1: corner_acc = 40'hFF_FFFF_FFFF;
+      3'd2: corner_acc = 40'h7F_FFFF_FFFF;
+      3'd3: corner_acc = 40'h80_0000_0000;
+      3'd4: corner_acc = 40'h00_7FFF_FFFF;
+      3'd5: corner_acc = 40'hFF_8000_0000;
+      3'd6: corner_acc = 40'h00_8000_0000;
+      default: corner_acc = 40'h55_AAAA_5555;
     endcase
   end
 
-  assign acc_load = corner && (operator == `PG_OPERATOR_MAC);
+  // the test accumulator loads before every corner pattern and where a top-off pattern asks
+  assign acc_load = (operator == `PG_OPERATOR_MAC) && (corner || (topoff && topoff_load));
+
+  always @* begin
+    acc_value = topoff ? topoff_acc : corner_acc;
+  end
 
   // operation fields from z
   wire [3:0] alu_fn = (z[6:3] > `PG_FN_MOV) ? z[6:3] - 4'd5 : z[6:3];
@@ -149,6 +166,38 @@ module pg_selftest_pattern (
         writes_register = (mac_op == `PG_MAC_MUL) || (mac_op == `PG_MAC_ACCRD);
       end
     endcase
+
+    // a top-off pattern gives every input as the table holds it; the condition field only on a
+    // compare and the shift field only on a shift or ACCRD, as for the drawn patterns
+    if (topoff) begin
+      operand_a = topoff_a;
+      operand_b = topoff_b;
+      immediate = topoff_imm;
+      slot = {`PG_SLOT_W{1'b0}};
+      slot[`PG_F_OP] = topoff_op;
+      slot[`PG_F_FN] = topoff_fn;
+      writes_register = 1'b1;
+      case (operator)
+        `PG_OPERATOR_ALU: begin
+          slot[`PG_F_CLASS] = `PG_CLASS_ALU;
+          if ((topoff_op == `PG_ALU_CMP) || (topoff_op == `PG_ALU_CMPI)) begin
+            slot[`PG_F_COND] = topoff_select[2:0];
+            writes_register  = 1'b0;
+          end
+        end
+        `PG_OPERATOR_SHIFT: begin
+          slot[`PG_F_CLASS] = `PG_CLASS_SHIFT;
+          slot[`PG_F_SHAMT] = topoff_select;
+        end
+        default: begin
+          slot[`PG_F_CLASS] = `PG_CLASS_MAC;
+          if (topoff_op == `PG_MAC_ACCRD) begin
+            slot[`PG_F_SHAMT] = topoff_select;
+          end
+          writes_register = (topoff_op == `PG_MAC_MUL) || (topoff_op == `PG_MAC_ACCRD);
+        end
+      endcase
+    end
   end
 
 endmodule

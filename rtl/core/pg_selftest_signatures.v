@@ -9,9 +9,9 @@ module pg_selftest_signatures (
 
   always @* begin
     case (session)
-      6'd0: signature = 40'h60_0331_2261;
-      6'd1: signature = 40'h3f_cc01_fe88;
-      6'd2: signature = 40'hcd_48cd_2cf2;
+      6'd0: signature = 40'h94_8485_5288;
+      6'd1: signature = 40'h30_3646_ab4b;
+      6'd2: signature = 40'h6d_e9ca_0c72;
       6'd3: signature = 40'h76_37c9_7ed5;
       6'd4: signature = 40'hfc_07d6_bb1b;
       6'd5: signature = 40'hb6_8ce2_e480;

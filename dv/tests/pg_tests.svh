@@ -105,6 +105,9 @@
   `PG_TEST(selftest_operator)
   `PG_TEST(selftest_mux_path)
   `PG_TEST(selftest_clean)
+`ifdef PG_TOPOFF_FAULT
+  `PG_TEST(selftest_topoff)
+`endif
   `PG_TEST(boot_one_fault_each)
   `PG_TEST(boot_single_multiplier)
   `PG_TEST(boot_master_failure)

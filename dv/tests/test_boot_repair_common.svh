@@ -32,32 +32,31 @@
     model.repair_clear();
   endfunction
 
-  // every path from one producer into every consumer, both operands and both paths
-  function automatic void expect_paths_from(int core, int producer);
-    for (int consumer = 0; consumer < NUM_UNITS; consumer++)
-      for (int operand = 0; operand < 2; operand++)
-        for (int path = 0; path < 2; path++) expect_fmap_path[core][consumer][16*operand+2*producer+path] = 1'b1;
+  // a forwarding session runs when its producer has an ALU or a shifter whose own session
+  // passed, which passes the value unchanged; else it is skipped and its bits stay clear
+  function automatic bit path_session_runs(int core, int producer);
+    return (views[core].ops[producer][`PG_OPERATOR_ALU] && !expect_fmap_op[core][3*producer+`PG_OPERATOR_ALU]) ||
+        (views[core].ops[producer][`PG_OPERATOR_SHIFT] && !expect_fmap_op[core][3*producer+`PG_OPERATOR_SHIFT]);
   endfunction
 
-  // the session of the faulty element fails, and so do the sessions that pass through it: a
-  // faulty ALU produces the values of the path sessions from its unit
+  // the session of the faulty element fails, and no other: a forwarding session never passes its
+  // values through an operator whose session failed
   function automatic void plant_operator(int core, int unit, int operator_index);
     u_plant.stuck_operator(core, unit, operator_index, REPAIR_STUCK, REPAIR_STUCK);
     expect_fmap_op[core][3*unit+operator_index] = 1'b1;
-    if (operator_index == `PG_OPERATOR_ALU) expect_paths_from(core, unit);
     planted[core] = {planted[core], $sformatf(" unit %0d %s", unit, operator_name(operator_index))};
   endfunction
 
   // a faulty mux fails every operator session of its unit and every path session into its
-  // operand. Operand A also carries the value its unit produces for the path sessions
+  // operand that runs; the sessions from its own unit are skipped, as all its operators failed
   function automatic void plant_mux(int core, int unit, int operand);
     u_plant.stuck_mux(core, unit, operand, REPAIR_STUCK[31:0], REPAIR_STUCK[31:0]);
     expect_fmap_mux[core][2*unit+operand] = 1'b1;
     for (int operator_index = 0; operator_index < 3; operator_index++)
       if (views[core].ops[unit][operator_index]) expect_fmap_op[core][3*unit+operator_index] = 1'b1;
     for (int producer = 0; producer < NUM_UNITS; producer++)
-      for (int path = 0; path < 2; path++) expect_fmap_path[core][unit][16*operand+2*producer+path] = 1'b1;
-    if (operand == `PG_OPERAND_A) expect_paths_from(core, unit);
+      if (path_session_runs(core, producer))
+        for (int path = 0; path < 2; path++) expect_fmap_path[core][unit][16*operand+2*producer+path] = 1'b1;
     planted[core] = {planted[core], $sformatf(" unit %0d mux %s", unit, operand ? "B" : "A")};
   endfunction
 

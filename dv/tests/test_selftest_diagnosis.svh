@@ -89,3 +89,33 @@
     repair_tasks(NUM_CORES, 8'h00);
     selftest_boot_and_check();
   endtask
+
+`ifdef PG_TOPOFF_FAULT
+  // A gate-level fault that only a top-off pattern finds (make selftest-topoff-boot): the
+  // synthesized shifter with one net held, pg_shifter_faulty, runs beside core 0's unit 0 shifter on
+  // the same inputs and drives that unit's shifter outputs. Diagnosis must mark exactly that shifter.
+  wire [31:0] topoff_fault_result;
+  wire topoff_fault_saturated;
+
+  pg_shifter_faulty u_topoff_fault (
+      .op(dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.g_shifter.u_shifter.op),
+      .fn(dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.g_shifter.u_shifter.fn),
+      .shamt(dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.g_shifter.u_shifter.shamt),
+      .operand_a(dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.g_shifter.u_shifter.operand_a),
+      .register_amount(dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.g_shifter.u_shifter.register_amount),
+      .result(topoff_fault_result),
+      .saturated(topoff_fault_saturated)
+  );
+
+  task automatic test_selftest_topoff();
+    repair_setup();
+    repair_tasks(NUM_CORES, 8'h00);
+    force dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.shift_result = topoff_fault_result;
+    force dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.shift_saturated = topoff_fault_saturated;
+    expect_fmap_op[0][`PG_OPERATOR_SHIFT] = 1'b1;
+    planted[0] = " unit 0 shifter netlist with a net held that only top-off patterns find";
+    selftest_boot_and_check();
+    release dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.shift_result;
+    release dut.g_core[0].u_core.u_exec.g_unit[0].u_unit.shift_saturated;
+  endtask
+`endif

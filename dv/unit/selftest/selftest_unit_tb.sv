@@ -41,7 +41,15 @@ module selftest_unit_tb #(
     return -1;
   endfunction
 
+  // the first unit with an ALU and no shifter, whose forwarding sessions are skipped when its ALU
+  // fails, else the last unit
+  function automatic int alu_only_unit();
+    for (int u = 0; u < NumUnits; u++) if (UnitOps[3*u] && !UnitOps[3*u+1]) return u;
+    return NumUnits - 1;
+  endfunction
+
   localparam int AluUnit = first_with(0);
+  localparam int AluOnlyUnit = alu_only_unit();
   localparam int ShiftUnit = last_with(1);
   localparam int ProductUnit = first_with(2);
   localparam int AccumulateUnit = last_with(2);
@@ -248,16 +256,10 @@ module selftest_unit_tb #(
     for (int c = 0; c < 3; c++) if (UnitOps[3*unit+c]) expect_op[3*unit+c] = 1'b1;
   endfunction
 
-  // a unit without an ALU or a shifter produces nothing in the forwarding sessions
+  // a forwarding session runs when its producer has an ALU or a shifter whose own session passed;
+  // a unit with neither produces nothing in the forwarding sessions
   function automatic bit can_produce(int unit);
-    return UnitOps[3*unit] || UnitOps[3*unit+1];
-  endfunction
-
-  function automatic void expect_paths_from(int producer);
-    if (!can_produce(producer)) return;
-    for (int c = 0; c < NumUnits; c++)
-    for (int k = 0; k < 2; k++)
-    for (int q = 0; q < 2; q++) expect_path[c][16*k+2*producer+q] = 1'b1;
+    return (UnitOps[3*unit] && !expect_op[3*unit]) || (UnitOps[3*unit+1] && !expect_op[3*unit+1]);
   endfunction
 
   function automatic void expect_paths_into(int consumer, int operand);
@@ -352,19 +354,24 @@ module selftest_unit_tb #(
     expect_clear();
     run_selftest("fault-free");
 
-    // operator outputs; an ALU fault also fails the forwarding sessions from its unit, and so
-    // does a shifter fault on a unit without an ALU
+    // operator outputs: only the operator's own bit, as the forwarding sessions pass their values
+    // through an operator whose session passed (the shifter of a unit whose ALU failed), or are
+    // skipped
     expect_clear();
     force dut.u_exec.g_unit[AluUnit].u_unit.alu_result[5] = 1'b0;
     expect_op[3*AluUnit+0] = 1'b1;
-    expect_paths_from(AluUnit);
     run_selftest($sformatf("alu unit %0d bit 5 stuck at 0", AluUnit));
     release dut.u_exec.g_unit[AluUnit].u_unit.alu_result[5];
 
     expect_clear();
+    force dut.u_exec.g_unit[AluOnlyUnit].u_unit.alu_result[31] = 1'b1;
+    expect_op[3*AluOnlyUnit+0] = 1'b1;
+    run_selftest($sformatf("alu unit %0d bit 31 stuck at 1", AluOnlyUnit));
+    release dut.u_exec.g_unit[AluOnlyUnit].u_unit.alu_result[31];
+
+    expect_clear();
     force dut.u_exec.g_unit[ShiftUnit].u_unit.shift_result[0] = 1'b1;
     expect_op[3*ShiftUnit+1] = 1'b1;
-    if (!UnitOps[3*ShiftUnit]) expect_paths_from(ShiftUnit);
     run_selftest($sformatf("shifter unit %0d bit 0 stuck at 1", ShiftUnit));
     release dut.u_exec.g_unit[ShiftUnit].u_unit.shift_result[0];
 
@@ -380,7 +387,8 @@ module selftest_unit_tb #(
     run_selftest($sformatf("mac accumulate unit %0d bit 39 stuck at 0", AccumulateUnit));
     release dut.u_exec.g_unit[AccumulateUnit].u_unit.mac_accumulate[39];
 
-    // read-port mux: its operators and every path into it fail too
+    // read-port mux: its operators and every path into it that runs fail too; the sessions from
+    // its own unit are skipped, as all its operators failed
     expect_clear();
     force dut.u_exec.g_unit[1].operand_b_mux[3] = 1'b1;
     expect_mux[2*1+1] = 1'b1;

@@ -149,7 +149,7 @@ The default mix gives every unit an ALU and every unit except the last a multipl
      -
      - yes
 
-There are five MAC units because four accumulators allow at most four accumulates per bundle (two operations of a bundle may not write one accumulator). A single faulty MAC therefore always leaves a twin that no accumulate of the bundle occupies. The twin can take the faulted operation when its own slot holds no memory or control operation, which is the case in the loop bodies of the shipped kernels.
+There are five MAC units because four accumulators allow at most four accumulates per bundle (two operations of a bundle may not write one accumulator). A single faulty MAC therefore always leaves a twin that no accumulate of the bundle occupies. The twin can take the faulted operation when its own slot holds no memory or control operation and no other MAC-class operation. A bundle that holds five MAC-class operations, as the read-out bundles of the 16-tap FIR kernel do, leaves no twin free, so one of them is delayed.
 
 At other sizes the same rule gives:
 

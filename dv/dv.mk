@@ -18,7 +18,8 @@ DV_CONFIGS := default minimal maximal hetero
 DV_DEFINES_default := +define+PG_NUM_CORES=4 +define+PG_NUM_UNITS=6 +define+PG_NUM_REGS=64
 DV_DEFINES_minimal := +define+PG_NUM_CORES=1 +define+PG_NUM_UNITS=2 +define+PG_NUM_REGS=32
 DV_DEFINES_maximal := +define+PG_NUM_CORES=8 +define+PG_NUM_UNITS=8 +define+PG_NUM_REGS=64
-# cores 0 and 2 default, core 1 with its only multiplier on unit 1 (36'o3757_3353_3757)
+# cores 0 and 2 with shifters on units 0, 2 and 3 and multipliers on 0 to 2, core 1 with its only
+# multiplier on unit 1 (36'o3757_3353_3757)
 DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NUM_REGS=32 \
   +define+PG_UNIT_OPS_HEX=7EF6EB7EF
 

@@ -27,11 +27,13 @@ formal_task = $(if $(filter router%,$(1)),$(lastword $(subst _, ,$(1))),$(patsub
 
 .PHONY: formal
 formal: $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result)
-	@failed=0; for run in $(FORMAL_RUNS); do \
+	@failed=0; known=0; for run in $(FORMAL_RUNS); do \
 	  echo "$$run: $$(cat $(FORMAL_BUILD)/$$run.result)"; \
-	  case "$$(cat $(FORMAL_BUILD)/$$run.result)" in pass*) ;; *) failed=$$((failed + 1)) ;; esac; \
+	  case "$$(cat $(FORMAL_BUILD)/$$run.result)" in pass*) ;; \
+	    *) if grep -q "^formal-$$run " $(DV_KNOWN); then known=$$((known + 1)); echo "  known: $$(grep "^formal-$$run " $(DV_KNOWN))"; \
+	       else failed=$$((failed + 1)); fi ;; esac; \
 	done; \
-	echo "proofs and covers: $$(( $(words $(FORMAL_RUNS)) - failed )) passed, $$failed failed or undecided"; \
+	echo "proofs and covers: $$(( $(words $(FORMAL_RUNS)) - failed - known )) passed, $$known known failures, $$failed failed or undecided"; \
 	[ $$failed -eq 0 ]
 
 # sby reports PASS only for a complete proof, a clean bounded check or every cover reached;

@@ -715,7 +715,7 @@ The last ``make -j2 formal`` took 12 minutes 29 seconds of wall-clock time and 9
      - 80
      - see below
 
-In that run ``xbar_cover`` was set to a depth of 8 and missed the followed response, which an earlier run had reached in step 8, so its depth is now 9. ``debug_cover`` then held a cover that needed more than 80 steps (a status read followed by the return of the TCK side to free) and was stopped by hand. That cover became a plain status read, and in the run on its own that followed, the three covers were reached in steps 71, 79 and 79 after 10 minutes, but the run ended without its final status while it wrote the last trace. Because it costs about as much CPU time as all the other runs together, ``debug_cover`` is not part of ``make formal`` and runs alone as ``make formal-debug_cover``, so the non-vacuity of ``debug_once`` is not checked in CI. ``xbar_cover`` at depth 9 passed on its own in 215 s (131 s of CPU time).
+In that run ``xbar_cover`` was set to a depth of 8 and missed the followed response, which an earlier run had reached in step 8, so its depth is now 9. ``debug_cover`` then held a cover that needed more than 80 steps (a status read followed by the return of the TCK side to free) and was stopped by hand. That cover became a plain status read, and the run on its own that followed passed, with the three covers reached in steps 71, 79 and 79, in 848 s (395 s of CPU time). Because that is two thirds of the CPU time of all the other runs together, ``debug_cover`` is not part of ``make formal`` and runs alone as ``make formal-debug_cover``, so the non-vacuity of ``debug_once`` is not checked in CI. ``xbar_cover`` at depth 9 passed on its own in 215 s (131 s of CPU time).
 
 Mutants
 -------

@@ -14,8 +14,8 @@ FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),
   $(addprefix xbar_,$(FORMAL_XBAR)) $(addprefix firewall_,$(FORMAL_FIREWALL)) \
   $(addprefix debug_,$(FORMAL_DEBUG))
 FORMAL_TIMEOUT ?= 900
-# the debug crossing's covers need 80 steps and about ten minutes, so they run alone, as
-# make formal-debug_cover
+# the debug crossing's covers need 80 steps and over six minutes of CPU time, so they run
+# alone, as make formal-debug_cover
 
 FORMAL_SBY_capability := pg_capability.sby
 FORMAL_SBY_engine := pg_engine_search.sby

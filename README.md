@@ -139,6 +139,6 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | testbench under Verilator | the coverage build compiles the top-level testbench at -O0 in its own step, and the 42 runs of the minimal build pass under Verilator. The default build compiles there too, and `isa_alu` and `smoke` pass, but its full set of coverage runs has not been made. `make test-verilator` still builds at Verilator's -Os |
 | line and branch coverage | 89.5% of the branch points and 90.1% of the line points at the minimal build against 90% (`make coverage COV_CONFIGS=minimal`), the other builds not measured. Five of the 16 cover properties are not reached, and most cover points of the test plan are not written as cover properties yet. `make coverage` is not part of `make ci`, because it misses the target and would take about as long again as the rest of CI |
 | TCK rate | the specification and the cluster constraints give a fastest TCK of 10 ns, and the debug tests run at it, but the cluster has not been synthesized and timed with that TCK |
-| bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, with each synchroniser taking its input at the edge. `debug_cover` needs 80 steps and about 10 minutes, so it runs outside `make formal` (`make formal-debug_cover`), and its last run reached all its covers but ended without a status |
+| bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, with each synchroniser taking its input at the edge. `debug_cover` needs 80 steps and 395 s of CPU time (it passed alone), so it runs outside `make formal` as `make formal-debug_cover`, and the covers of the debug crossing are not checked in CI |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
 | place and route, equivalence checking, gate-level simulation | not run yet |

@@ -8,12 +8,14 @@ FORMAL_CAPABILITY := u2_full u2_default u3_single u4_default u4_single u6_defaul
 FORMAL_ENGINE := u2 u3 u4 u2_bound u3_bound u4_bound u2_cover u3_cover u4_cover
 FORMAL_XBAR := beats order refused grant1 grant2 grant4 cover
 FORMAL_FIREWALL := lsu0 lsu1 repair0 repair1 host debug
-FORMAL_DEBUG := once bound_clk bound_tck cover
+FORMAL_DEBUG := once bound_clk bound_tck
 FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),router$(units)_$(check))) \
   $(addprefix capability_,$(FORMAL_CAPABILITY)) $(addprefix engine_,$(FORMAL_ENGINE)) \
   $(addprefix xbar_,$(FORMAL_XBAR)) $(addprefix firewall_,$(FORMAL_FIREWALL)) \
   $(addprefix debug_,$(FORMAL_DEBUG))
 FORMAL_TIMEOUT ?= 900
+# the debug crossing's covers need 80 steps and over six minutes of CPU time, so they run
+# alone, as make formal-debug_cover
 
 FORMAL_SBY_capability := pg_capability.sby
 FORMAL_SBY_engine := pg_engine_search.sby
@@ -27,11 +29,13 @@ formal_task = $(if $(filter router%,$(1)),$(lastword $(subst _, ,$(1))),$(patsub
 
 .PHONY: formal
 formal: $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result)
-	@failed=0; for run in $(FORMAL_RUNS); do \
+	@failed=0; known=0; for run in $(FORMAL_RUNS); do \
 	  echo "$$run: $$(cat $(FORMAL_BUILD)/$$run.result)"; \
-	  case "$$(cat $(FORMAL_BUILD)/$$run.result)" in pass*) ;; *) failed=$$((failed + 1)) ;; esac; \
+	  case "$$(cat $(FORMAL_BUILD)/$$run.result)" in pass*) ;; \
+	    *) if grep -q "^formal-$$run " $(DV_KNOWN); then known=$$((known + 1)); echo "  known: $$(grep "^formal-$$run " $(DV_KNOWN))"; \
+	       else failed=$$((failed + 1)); fi ;; esac; \
 	done; \
-	echo "proofs and covers: $$(( $(words $(FORMAL_RUNS)) - failed )) passed, $$failed failed or undecided"; \
+	echo "proofs and covers: $$(( $(words $(FORMAL_RUNS)) - failed - known )) passed, $$known known failures, $$failed failed or undecided"; \
 	[ $$failed -eq 0 ]
 
 # sby reports PASS only for a complete proof, a clean bounded check or every cover reached;

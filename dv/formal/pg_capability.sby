@@ -19,11 +19,11 @@ abc pdr
 u2_full: read_slang --top pg_capability_formal -G NUM_UNITS=2 -G UNIT_OPS=6'h3f pg_capability_formal.sv pg_capability.v
 u2_default: read_slang --top pg_capability_formal -G NUM_UNITS=2 -G UNIT_OPS=6'h1f pg_capability_formal.sv pg_capability.v
 u3_single: read_slang --top pg_capability_formal -G NUM_UNITS=3 -G UNIT_OPS=9'hcd pg_capability_formal.sv pg_capability.v
-u4_default: read_slang --top pg_capability_formal -G NUM_UNITS=4 -G UNIT_OPS=12'h7ef pg_capability_formal.sv pg_capability.v
+u4_default: read_slang --top pg_capability_formal -G NUM_UNITS=4 -G UNIT_OPS=12'h76f pg_capability_formal.sv pg_capability.v
 u4_single: read_slang --top pg_capability_formal -G NUM_UNITS=4 -G UNIT_OPS=12'h64d pg_capability_formal.sv pg_capability.v
-u6_default: read_slang --top pg_capability_formal -G NUM_UNITS=6 -G UNIT_OPS=18'h1dbef pg_capability_formal.sv pg_capability.v
+u6_default: read_slang --top pg_capability_formal -G NUM_UNITS=6 -G UNIT_OPS=18'hdfef pg_capability_formal.sv pg_capability.v
 u6_single: read_slang --top pg_capability_formal -G NUM_UNITS=6 -G UNIT_OPS=18'h1924d pg_capability_formal.sv pg_capability.v
-u8_default: read_slang --top pg_capability_formal -G NUM_UNITS=8 -G UNIT_OPS=24'h76dbef pg_capability_formal.sv pg_capability.v
+u8_default: read_slang --top pg_capability_formal -G NUM_UNITS=8 -G UNIT_OPS=24'h36dfef pg_capability_formal.sv pg_capability.v
 u8_full: read_slang --top pg_capability_formal -G NUM_UNITS=8 -G UNIT_OPS=24'hffffff pg_capability_formal.sv pg_capability.v
 prep -top pg_capability_formal
 

@@ -91,7 +91,7 @@ define cov_group_figures
 	@python3 dv/coverage/rtl_coverage.py $(COV_BUILD)/$(1)/merged.dat $(COV_EXCLUSIONS) $(COV_BUILD)/$(1)/rtl.dat \
 	  --partial > /dev/null || [ $$? -eq 3 ]
 	@verilator_coverage --report summary $(COV_BUILD)/$(1)/rtl.dat | \
-	  awk '$$1 == "line" || $$1 == "branch" { print "coverage $(1) " $$1 ": " $$3 " " $$4 }'
+	  awk '$$1 == "line" || $$1 == "branch" { kind = $$1; sub(/^[^:]*: */, ""); print "coverage $(1) " kind ": " $$0 }'
 
 endef
 

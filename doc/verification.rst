@@ -441,53 +441,109 @@ Runs outside the test list cover the other findings. ``make synth-core`` synthes
 Cover points
 ------------
 
-The cover points below make up the test plan's coverage. The bound checkers hold some of them as cover properties, which ``make coverage`` counts, and the others are not written yet.
-
-* every operation, predicate sense, and predicate true and false
-* every forwarding source (result path, write-back path, register file) for every producer class
-* predicated candidates with each candidate selected
-* every interlock condition and every hold event, and a hold during a split
-* reroute onto each idle unit, onto unit 0 under a control operation, split into two and into three or more issue cycles, forwarding wait
-* both router modes
-* bank conflict of each kind (load and load, load and store, store and store), merge lock hit, external slot forced
-* ECC corrected and uncorrectable on each read kind
-* each fault-map bit set by diagnosis
-* engine paths ending at a NOP and at the start node, unfixable bundle, store exchange avoided
-* each boot outcome: self-repair done, guard declined, self-repair failed, spare, swap, unassigned, re-election
-* each interrupt source taken, interrupt held off by a split and by delay slots
-* each AXI response code on reads and writes
-* each reset in mid-traffic
-
-Coverage
---------
-
-``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage and the cover properties of the bound checkers, runs the top-level runs of the builds named in ``COV_CONFIGS`` (the default build unless set, with the run list of ``make test``), merges the coverage files of the runs, and keeps the points in ``rtl/``. Line points are statement blocks and case items, branch points are both arms of every ``if`` and every conditional operator, and a point counts once per module and parameter set, whichever instance reached it. Points listed in ``dv/coverage/exclusions.tsv`` are dropped, each entry with its file, lines, point type and reason, and an entry that matches no point fails the target. The target also fails when a run fails, when a step cannot run, and when line or branch coverage is under 90%. ``build/tb/coverage/files.tsv`` gives the figures per file and the cover properties that no run reached, and ``build/tb/coverage/annotate`` the annotated sources. The exclusion list is empty.
-
-At the minimal build the 42 runs of ``make coverage COV_CONFIGS=minimal`` all pass under Verilator and reach 90.1% of the line points (1,243 of 1,380) and 89.5% of the branch points (1,705 of 1,906) in ``rtl/``, with no exclusion, so the target fails on branches. Most of the missed points are in the global repair sequencing of ``pg_coord_global`` (69 of 128 branch points), which a single core runs only in part, in the firewall and in the debug module. Eleven of the 16 cover properties of the bound checkers are reached. The two of ``pg_debug_checker`` (drain with owed responses, aborted access) and three of ``pg_irq_checker`` are not. The default build compiles and ``isa_alu`` and ``smoke`` pass there, but its full set of coverage runs has not been made, nor those of the maximal and heterogeneous builds.
-
-The Verilator build of the top-level testbench is slow for three reasons. Verilator inlines each task of the testbench top at every call, because a task that reads the module's variables cannot be kept as a function of its own (``-fno-inline-funcs`` stops with IMPURE), so the test processes make up most of the generated C++: 85 MB at the minimal build and 129 MB at the default build without the fault plant, of which 29 MB is the design's clocked logic. Verilator also groups the C++ into as many compile units as build jobs, so a build with two jobs compiles two units of over 40 MB each. An earlier build at Verilator's default ``-Os`` did not finish within 25 minutes. The fault plant's per-bit forces, finally, double the verilation at the default build. The target therefore compiles at ``-O0`` in eight groups with four jobs (``COV_OPT``, ``COV_GROUPS``, ``COV_JOBS``), in a make step after the verilation, because Verilator holds its 3.1 GB of the default build until a build that it starts has ended, and the shared machine once ran out of memory there. Measured in CPU time on the shared 8-core machine at a load of 70 to 90, where wall-clock times were three to five times longer:
+The test plan's cover points are listed below. Those written as cover properties or covergroups sit in bound checkers of their own (``dv/checkers/pg_cover_*.sv``, bound from ``dv/tb/tb.f`` in every top-level build and added to the unit builds of their units by ``make coverage``), and ``make coverage`` fails when one of them, or a cover property of the other checkers, is reached by no run. A cover point that no legal stimulus can reach is listed in ``dv/coverage/exclusions.tsv`` with its reason and reported instead.
 
 .. list-table::
    :header-rows: 1
 
-   * - step
+   * - cover point
+     - written as
+   * - router outcomes in reroute-and-split mode: reroute, reroute onto unit 0 under a control operation, split, forwarding wait, unrepairable operation
+     - ``pg_cover_router`` (``c_reroute``, ``c_reroute_unit0_control``, ``c_split``, ``c_path_wait``, ``c_unrepairable``)
+   * - router outcomes in delay-only mode: split, forwarding wait, unrepairable operation. This mode never reroutes (formal property ``modes``), so it has no reroute point
+     - ``pg_cover_router`` (``c_split_delay_only``, ``c_path_wait_delay_only``, ``c_unrepairable_delay_only``)
+   * - split into three or more issue cycles, hold during a split
+     - ``pg_cover_router`` (``c_split_three_cycles``, ``c_hold_in_split``)
+   * - engine search ending at a NOP slot, rotation back to the faulty unit (a bundle with no NOP slot on the way), unfixable bundle
+     - ``pg_cover_engine`` (``c_path_to_nop``, ``c_rotation_to_start``, ``c_unfixable``)
+   * - election, re-election, no candidate, master lost, foreign repair, move to a spare core, swap, task left unassigned
+     - ``pg_cover_coord`` (``c_election``, ``c_reelection``, ``c_no_master``, ``c_master_lost``, ``c_foreign_repair``, ``c_spare``, ``c_swap``, ``c_unassigned``)
+   * - every firewall rule on a write: defect record refused, taken from its own core and from the host, program TCM refused, taken with the own-program right, the master right and from the host, register write of a load-store port, register burst refused and taken, and every register class (host, boot, halted, fault map, key) both taken and refused
+     - ``pg_cover_firewall`` (covergroup ``cg_rule``, and cover properties ``c_host_taken`` to ``c_key_refused``)
+   * - every interrupt source taken: the 16 ``irq_in`` lines and the nine cluster events
+     - ``pg_cover_irq`` (covergroup ``cg_take``)
+   * - interrupt taken, stop in a delay slot, end of a step, mask cleared by RETI
+     - ``pg_boundary_checker``
+   * - not written yet: every operation, predicate sense and predicate value, every forwarding source for every producer class, predicated candidates, every interlock condition and hold event, bank conflicts of each kind, merge lock hit, external slot forced, ECC outcomes on each read kind, each fault-map bit set by diagnosis, store exchange avoided by the engine, self-repair done, guard declined and self-repair failed, interrupts held off by a split and by delay slots, each AXI response code, each reset in mid-traffic
+     -
+
+Coverage
+--------
+
+``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage, assertions and the cover points, once for each build of ``COV_CONFIGS`` (all four unless set), and the unit testbenches of ``COV_UNIT_RUNS``. It runs the top-level runs of ``COV_RUNS_<build>`` and the unit runs, and every run must pass: a top-level run is compared with the reference model as in ``make test``, and a unit run checks against its own reference. The files of ``dv/`` count no line or branch points (``dv/coverage/coverage.vlt``), only their cover points. Verilator's ``verilator_coverage`` merges the coverage files of the passing runs, and ``dv/coverage/rtl_coverage.py`` keeps the points in ``rtl/`` and sums them.
+
+Line points are statement blocks and case items, and branch points are both arms of every ``if`` and every conditional operator. A point counts once per source location, whichever build, parameter set or instance reached it, so logic that only a larger build has (units 6 and 7, cores 4 to 7) counts once and only when that build runs. A cover point counts once over every instance of its checker as well. Points listed in ``dv/coverage/exclusions.tsv`` are dropped, each entry with its file, lines, point type and reason, and an entry that matches no point, or lists as unreachable a cover point that a run reached, fails the target. The target also fails when a run fails, when a step cannot run, when line or branch coverage is under 90%, and when a cover point is not reached. It prints the figures of each build and of the unit runs, the merged figures, the CPU and wall time of each build and the CPU time of the runs of each build. ``build/tb/coverage/files.tsv`` gives the merged figures per file and the cover points not reached, ``build/tb/coverage/runs.tsv`` the time of every run and ``build/tb/coverage/annotate`` the annotated sources.
+
+The C++ of the top-level testbench is large, because Verilator inlines each task of the testbench top at every call (the test dispatch alone is a 12 MB function at the minimal build). The target therefore compiles it at ``-O0`` in eight groups with two jobs (``COV_OPT``, ``COV_GROUPS``, ``COV_JOBS``), in a make step after the verilation, so that the memory that Verilator holds is freed first, and it builds one top-level testbench at a time, in the order of ``COV_CONFIGS``. The unit testbenches are built beside them.
+
+``dv/coverage/exclusions.tsv`` holds 14 entries (31 points): the constant functions ``default_ops`` of ``pg_cluster`` and ``path_mask`` of ``pg_repair_regs``, which run only at elaboration, the default arms of eleven state cases whose state register takes only listed states, and the default arm of the signature table, whose session number stops at the last session. No cover point is listed as unreachable.
+
+CI runs ``make coverage`` at the minimal build with the unit runs. The verilation of the default build with this testbench did not finish: it was stopped after 29 minutes of CPU time (62 minutes wall) at 2.3 GB, while the design with the cover checkers alone verilates at the default build in 44 s. Its cause has not been found, so the default, heterogeneous and maximal builds have not been measured, and their run lists (``COV_RUNS_default``, ``COV_RUNS_hetero``, ``COV_RUNS_maximal``) are untried. ``make coverage COV_CONFIGS="minimal hetero default maximal"`` runs all four.
+
+Build times were measured on the shared 8-core machine at a load of 20 to 55. Unit builds that Verilator found unchanged are not counted again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
      - CPU time
-   * - verilation of the design alone, default build
-     - 40 s
-   * - verilation of the testbench without the plant's forces, default build
-     - 155 s
-   * - verilation of the testbench, default build
-     - about 300 s, in 3.1 GB of memory
-   * - verilation of the testbench, minimal build
-     - 92 s
-   * - whole build of the minimal testbench (``make coverage-build COV_CONFIGS=minimal``)
-     - 445 s (4.7 minutes wall at a load of about 30)
-   * - the 42 runs of the minimal build, three at a time
-     - 25 minutes (24 minutes wall)
-   * - C++ of the default build at ``-O0``, four jobs
-     - not recorded. It finished 22 minutes after the verilation, with three of its four compile processes paused for 16 of them
-   * - ``isa_alu`` and ``smoke`` (from a random initial state) at the default build
-     - 31 s and 92 s, both pass
+     - wall time
+     - peak memory
+   * - verilation of the minimal top-level testbench
+     - 235 s
+     - 305 s
+     - 2.7 GB
+   * - C++ of the minimal build at ``-O0``, two jobs
+     - 512 s
+     - 438 s
+     - 2.0 GB
+   * - unit testbenches: coordinator, crossbar, interrupt controller, engine at 6 units, load-store unit, execution unit, capture network, self-test
+     - 51, 148, 60, 156, 49, 21, 44 and 63 s
+     - 130 to 670 s each
+     - 0.6 GB
+   * - verilation of the default top-level testbench
+     - stopped after 1,740 s
+     - 62 minutes
+     - 2.3 GB when stopped
+
+The runs of ``make coverage`` (``COV_RUNS_minimal`` and ``COV_UNIT_RUNS``), CPU time of each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - runs
+     - CPU time
+   * - minimal: ``ecc`` 14, ``jtag`` 10, ``host`` 18, ``core_debug`` 35, ``smoke`` 38, ``debug_bringup`` 82, ``isa_illegal`` 30, ``isa_ctrl`` 15, ``axi_err`` 52, ``irq_precise`` 49, ``irq_priority`` 58, ``isa_alu`` 16, ``router_reroute`` 47, ``router_unit0_control`` 24, ``router_unrepairable`` 11, ``fault_random1`` 14, ``fault_random2`` 15, ``firewall`` 146, ``jtag_reset_debug_access`` 42 s
+     - 717 s
+   * - units: ``coord-1`` 0.4, ``irq-1`` 19, ``xbar-2`` 21, ``xbar-6`` 20, ``engine6-1`` 8, ``lsu-1`` 0.4, ``exec-1`` 1, ``capture-1`` 0.2, ``selftest-1`` 13 s
+     - 83 s
+
+A CI run of ``make coverage`` from a clean tree therefore takes about 2,140 s of CPU time (36 minutes): 746 s for the minimal build, 592 s for the unit builds and 800 s for the runs. ``make -j3 coverage`` with the builds in place took 13 minutes wall and 863 s of CPU time. Every run passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - points of ``rtl/``
+     - lines
+     - branches
+   * - minimal build, 19 runs
+     - 92.1% (1,033 of 1,121)
+     - 87.7% (1,416 of 1,614)
+   * - unit runs, 9 runs
+     - 90.0% (814 of 904)
+     - 83.4% (1,067 of 1,280)
+   * - merged
+     - 96.6% (1,108 of 1,147)
+     - 95.3% (1,544 of 1,620)
+
+Of the 100 cover points, 95 are reached, and the target fails on the other five:
+
+* ``c_path_wait_delay_only`` and ``c_split_three_cycles`` of ``pg_cover_router``: the runs that reach them (``router_forwarding_fault``, ``router_multi_cycle_split``) run at the default, maximal and heterogeneous builds only,
+* ``c_unrepairable_delay_only`` of ``pg_cover_router``: ``router_unrepairable`` runs in reroute-and-split mode only, and no test presents an unrepairable operation in delay-only mode,
+* ``c_abort_after_reset`` of ``pg_debug_checker``: ``jtag_reset_debug_access`` at the minimal build reaches the drain with owed responses but not the aborted state,
+* ``c_full`` of ``pg_fifo_checker`` on the crossbar target's route FIFO: ``unit-xbar-6`` reached it once in an earlier build and not in this one. The unit testbenches start from Verilator's random initial values, which move with every change of the build, so a seed does not give the same run in two builds.
+
+``pg_cover_firewall`` first held the register classes in a covergroup with a cross of class and refusal. Its bins counted more samples than the run had writes, so the classes are cover properties now. The other covergroups (``cg_rule`` and ``cg_take``) count plausibly: the takes of ``cg_take`` in ``unit-irq-1`` add up to the takes that ``pg_irq_checker`` counts.
 
 Formal properties
 -----------------
@@ -571,5 +627,5 @@ Measured targets
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
      - met: 32,333 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,800 at maximal (eight cores)
    * - 90% line and branch coverage
-     - ``make coverage`` (``COV_CONFIGS=minimal``)
-     - missed at the minimal build: lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion. The other builds have not been measured
+     - ``make coverage`` (minimal build and unit runs)
+     - met for the merged figures: lines 96.6% (1,108 of 1,147), branches 95.3% (1,544 of 1,620), 31 points excluded. Five of 100 cover points are not reached, and the default, heterogeneous and maximal builds have not been measured

@@ -19,7 +19,7 @@ COV_TIMED := python3 dv/coverage/timed.py
 # units 6 and 7 at the maximal build
 COV_RUNS_minimal ?= ecc jtag host core_debug smoke debug_bringup isa_illegal isa_ctrl axi_err irq_precise \
   irq_priority isa_alu router_reroute router_unit0_control router_unrepairable fault_random1 fault_random2 \
-  firewall jtag_reset_debug_access
+  firewall jtag_reset_debug_access fault_random4 debug_rst_n
 COV_RUNS_default ?= fault_random1 fault_random2 router_reroute router_unit0_control router_multi_cycle_split \
   router_forwarding_fault router_unrepairable router_hold_paths firewall jtag_reset_debug_access irq_follows_task \
   multicore random1

@@ -513,12 +513,12 @@ The runs of ``make coverage`` (``COV_RUNS_minimal`` and ``COV_UNIT_RUNS``), CPU 
 
    * - runs
      - CPU time
-   * - minimal: ``ecc`` 14, ``jtag`` 10, ``host`` 18, ``core_debug`` 35, ``smoke`` 38, ``debug_bringup`` 82, ``isa_illegal`` 30, ``isa_ctrl`` 15, ``axi_err`` 52, ``irq_precise`` 49, ``irq_priority`` 58, ``isa_alu`` 16, ``router_reroute`` 47, ``router_unit0_control`` 24, ``router_unrepairable`` 11, ``fault_random1`` 14, ``fault_random2`` 15, ``firewall`` 146, ``jtag_reset_debug_access`` 42 s
-     - 717 s
-   * - units: ``coord-1`` 0.4, ``irq-1`` 19, ``xbar-2`` 21, ``xbar-6`` 20, ``engine6-1`` 8, ``lsu-1`` 0.4, ``exec-1`` 1, ``capture-1`` 0.2, ``selftest-1`` 13 s
-     - 83 s
+   * - minimal: ``ecc`` 14, ``jtag`` 9, ``host`` 19, ``core_debug`` 37, ``smoke`` 42, ``debug_bringup`` 83, ``isa_illegal`` 28, ``isa_ctrl`` 14, ``axi_err`` 57, ``irq_precise`` 52, ``irq_priority`` 61, ``isa_alu`` 17, ``router_reroute`` 48, ``router_unit0_control`` 25, ``router_unrepairable`` 13, ``fault_random1`` 16, ``fault_random2`` 15, ``firewall`` 139, ``jtag_reset_debug_access`` 40, ``fault_random4`` 16, ``debug_rst_n`` 57 s
+     - 804 s
+   * - units: ``coord-1`` 0.4, ``irq-1`` 19, ``xbar-2`` 22, ``xbar-6`` 21, ``engine6-1`` 7, ``lsu-1`` 0.6, ``exec-1`` 1, ``capture-1`` 0.2, ``selftest-1`` 12 s
+     - 85 s
 
-A CI run of ``make coverage`` from a clean tree therefore takes about 2,140 s of CPU time (36 minutes): 746 s for the minimal build, 592 s for the unit builds and 800 s for the runs. ``make -j3 coverage`` with the builds in place took 13 minutes wall and 863 s of CPU time. Every run passed.
+A CI run of ``make coverage`` from a clean tree therefore takes about 2,230 s of CPU time (37 minutes): 746 s for the minimal build, 592 s for the unit builds and 889 s for the runs. ``make -j3 coverage`` with the builds in place took 11.5 minutes wall and 902 s of CPU time. Every run passed.
 
 .. list-table::
    :header-rows: 1
@@ -526,21 +526,20 @@ A CI run of ``make coverage`` from a clean tree therefore takes about 2,140 s of
    * - points of ``rtl/``
      - lines
      - branches
-   * - minimal build, 19 runs
-     - 92.1% (1,033 of 1,121)
-     - 87.7% (1,416 of 1,614)
+   * - minimal build, 21 runs
+     - 92.2% (1,034 of 1,121)
+     - 87.9% (1,419 of 1,614)
    * - unit runs, 9 runs
      - 90.0% (814 of 904)
      - 83.4% (1,067 of 1,280)
    * - merged
-     - 96.6% (1,108 of 1,147)
-     - 95.3% (1,544 of 1,620)
+     - 96.7% (1,109 of 1,147)
+     - 95.5% (1,547 of 1,620)
 
-Of the 100 cover points, 95 are reached, and the target fails on the other five:
+Of the 100 cover points, 97 are reached, and the target fails on the other three:
 
-* ``c_path_wait_delay_only`` and ``c_split_three_cycles`` of ``pg_cover_router``: the runs that reach them (``router_forwarding_fault``, ``router_multi_cycle_split``) run at the default, maximal and heterogeneous builds only,
+* ``c_path_wait_delay_only`` of ``pg_cover_router``: the run that reaches a forwarding wait (``router_forwarding_fault``) runs in reroute-and-split mode at the default, maximal and heterogeneous builds only,
 * ``c_unrepairable_delay_only`` of ``pg_cover_router``: ``router_unrepairable`` runs in reroute-and-split mode only, and no test presents an unrepairable operation in delay-only mode,
-* ``c_abort_after_reset`` of ``pg_debug_checker``: ``jtag_reset_debug_access`` at the minimal build reaches the drain with owed responses but not the aborted state,
 * ``c_full`` of ``pg_fifo_checker`` on the crossbar target's route FIFO: ``unit-xbar-6`` reached it once in an earlier build and not in this one. The unit testbenches start from Verilator's random initial values, which move with every change of the build, so a seed does not give the same run in two builds.
 
 ``pg_cover_firewall`` first held the register classes in a covergroup with a cross of class and refusal. Its bins counted more samples than the run had writes, so the classes are cover properties now. The other covergroups (``cg_rule`` and ``cg_take``) count plausibly: the takes of ``cg_take`` in ``unit-irq-1`` add up to the takes that ``pg_irq_checker`` counts.
@@ -628,4 +627,4 @@ Measured targets
      - met: 32,333 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,800 at maximal (eight cores)
    * - 90% line and branch coverage
      - ``make coverage`` (minimal build and unit runs)
-     - met for the merged figures: lines 96.6% (1,108 of 1,147), branches 95.3% (1,544 of 1,620), 31 points excluded. Five of 100 cover points are not reached, and the default, heterogeneous and maximal builds have not been measured
+     - met for the merged figures: lines 96.7% (1,109 of 1,147), branches 95.5% (1,547 of 1,620), 31 points excluded. Three of 100 cover points are not reached, and the default, heterogeneous and maximal builds have not been measured

@@ -96,7 +96,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,665 cycles | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
-| line and branch coverage of `rtl/`, merged over the minimal build (19 runs) and 9 unit testbench runs under Verilator, with assertions | lines 96.6% (1,108 of 1,147), branches 95.3% (1,544 of 1,620), 14 exclusions with reasons (31 points); minimal build alone 92.1% and 87.7%. 95 of 100 cover points reached. The default, heterogeneous and maximal builds not measured | 90% each, every cover point | `make coverage` |
+| line and branch coverage of `rtl/`, merged over the minimal build (21 runs) and 9 unit testbench runs under Verilator, with assertions | lines 96.7% (1,109 of 1,147), branches 95.5% (1,547 of 1,620), 14 exclusions with reasons (31 points); minimal build alone 92.2% and 87.9%. 97 of 100 cover points reached. The default, heterogeneous and maximal builds not measured | 90% each, every cover point | `make coverage` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
@@ -126,12 +126,12 @@ Both misses come from bundles that no permutation can place, whatever the placem
 | self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
 | mutants of the front end and the self-test | out of CI in this state. M62 is proved equivalent on the core, but the proof of M61 (forward selects of test-mode packets that no observation depends on) on the core did not finish within 1,800 s, because its differences stay hidden only while no load is in flight, so the load-store unit must stay in the proof. The proof of M25 on the front end with the program TCM's memory cut out did not finish within 1,800 s either. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv` |
-| CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts. `make coverage` adds about 36 minutes of CPU time (its builds and runs at the minimal build and of the unit testbenches), measured outside a CI run |
+| CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts. `make coverage` adds about 37 minutes of CPU time (its builds and runs at the minimal build and of the unit testbenches), measured outside a CI run |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | delayed MFSR | an MFSR of CYCLE that a split bundle delays returns the cycle count of its own issue cycle |
-| testbench under Verilator | the verilation of the default build of the top-level testbench did not finish within 29 minutes of CPU time (62 minutes wall, 2.3 GB), so `make coverage` in CI runs the minimal build with the unit testbenches, and the default, heterogeneous and maximal builds have no coverage run yet (`COV_CONFIGS`). The minimal build takes 746 s of CPU time and its 19 runs pass. `make test-verilator` still builds at Verilator's -Os |
-| cover points not reached | `make coverage` fails on five of its 100 cover points: the router's forwarding wait in delay-only mode and split into three or more issue cycles (their runs are at the larger builds only), an unrepairable operation in delay-only mode (no test presents one), the debug module's aborted state after a TAP reset (`pg_debug_checker`), and a full route FIFO at a crossbar target (`pg_fifo_checker`), which a crossbar unit seed reached in one build and not in the next because the random initial values move with the build |
+| testbench under Verilator | the verilation of the default build of the top-level testbench did not finish within 29 minutes of CPU time (62 minutes wall, 2.3 GB), so `make coverage` in CI runs the minimal build with the unit testbenches, and the default, heterogeneous and maximal builds have no coverage run yet (`COV_CONFIGS`). The minimal build takes 746 s of CPU time and its 21 runs pass. `make test-verilator` still builds at Verilator's -Os |
+| cover points not reached | `make coverage` fails on three of its 100 cover points: the router's forwarding wait in delay-only mode (its test runs at the larger builds, in the other mode), an unrepairable operation in delay-only mode (no test presents one), and a full route FIFO at a crossbar target (`pg_fifo_checker`), which a crossbar unit seed reached in one build and not in the next because the random initial values move with the build |
 | TCK rate | the specification gives no TCK limit, and the cluster constraints assume a 20 ns TCK |
 | router checks in tests | `router_empty_map` learns its cycle constant from the runs, and the DR-5 cases check only that the split adds a cycle |
 | place and route, equivalence checking, gate-level simulation | not run yet |

@@ -19,7 +19,7 @@ COV_TIMED := python3 dv/coverage/timed.py
 # units 6 and 7 at the maximal build
 COV_RUNS_minimal ?= ecc jtag host core_debug smoke debug_bringup isa_illegal isa_ctrl axi_err irq_precise \
   irq_priority isa_alu router_reroute router_unit0_control router_unrepairable fault_random1 fault_random2 \
-  firewall jtag_reset_debug_access
+  firewall jtag_reset_debug_access fault_random4 debug_rst_n
 COV_RUNS_default ?= fault_random1 fault_random2 router_reroute router_unit0_control router_multi_cycle_split \
   router_forwarding_fault router_unrepairable router_hold_paths firewall jtag_reset_debug_access irq_follows_task \
   multicore random1
@@ -91,7 +91,7 @@ define cov_group_figures
 	@python3 dv/coverage/rtl_coverage.py $(COV_BUILD)/$(1)/merged.dat $(COV_EXCLUSIONS) $(COV_BUILD)/$(1)/rtl.dat \
 	  --partial > /dev/null || [ $$? -eq 3 ]
 	@verilator_coverage --report summary $(COV_BUILD)/$(1)/rtl.dat | \
-	  awk '$$1 == "line" || $$1 == "branch" { print "coverage $(1) " $$1 ": " $$3 " " $$4 }'
+	  awk '$$1 == "line" || $$1 == "branch" { kind = $$1; sub(/^[^:]*: */, ""); print "coverage $(1) " kind ": " $$0 }'
 
 endef
 

@@ -328,6 +328,7 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] rights_own_ptcm;
   wire [                      NUM_CORES-1:0] rights_master;
   wire [                      NUM_CORES-1:0] rights_host;
+  wire [                      NUM_CORES-1:0] port_rights_host;
   wire [                               31:0] fw_address;
   wire [                                4:0] fw_initiator;
 
@@ -595,6 +596,9 @@ module pg_cluster #(
     end
   endgenerate
 
+  // a descriptor chain is started only through XFER_k CTRL, so it runs with the host's rights
+  assign port_rights_host = rights_host | (xfer_chain_mode & xfer_busy);
+
   pg_xbar #(
       .NUM_CORES(NUM_CORES)
   ) u_xbar (
@@ -607,7 +611,7 @@ module pg_cluster #(
       .rights_local   (rights_local),
       .rights_own_ptcm(rights_own_ptcm),
       .rights_master  (rights_master),
-      .rights_host    (rights_host),
+      .rights_host    (port_rights_host),
       .fw_refused     (fw_refused),
       .fw_address     (fw_address),
       .fw_initiator   (fw_initiator),

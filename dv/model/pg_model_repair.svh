@@ -16,7 +16,6 @@
     bit repair_diag_blocked[MAX_CORES];
     bit repair_kat_fail[MAX_CORES];
     bit repair_master_stalls[MAX_CORES];
-    bit repair_barrier_stopped[MAX_CORES];
     int repair_load_failures[MAX_CORES];
     // the barrier stops the core while its own transfer controller loads its task
     bit repair_barrier_stop[MAX_CORES];
@@ -48,7 +47,6 @@
         repair_diag_blocked[core] = 1'b0;
         repair_kat_fail[core] = 1'b0;
         repair_master_stalls[core] = 1'b0;
-        repair_barrier_stopped[core] = 1'b0;
         repair_load_failures[core] = 0;
         repair_barrier_stop[core] = 1'b0;
       end
@@ -128,9 +126,6 @@
         end
         else if (!repair_load(task_index)) plan_state[core] = ST_REPAIR_FAILED;
         else plan_state[core] = ST_REPAIR_DONE;
-
-        // a core still working when the barrier ends is stopped and never becomes master
-        if (repair_barrier_stopped[core]) plan_state[core] = ST_REPAIR_FAILED;
       end
 
       // a core without DIAG_DONE at the barrier hosts nothing
@@ -145,7 +140,7 @@
       if (plan_global) begin
         for (int pass = 0; pass < 2; pass++)
           for (int core = 0; core < num_cores; core++)
-            if (plan_guard_pass[core] && !repair_barrier_stopped[core] && !plan_lost[core] &&
+            if (plan_guard_pass[core] && !plan_lost[core] &&
                 ((plan_state[core] == ST_REPAIR_DONE) == (pass == 0)))
               candidates.push_back(core);
         plan_global_phase(count, core_task_now, candidates);

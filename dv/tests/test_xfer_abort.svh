@@ -219,7 +219,7 @@
       u_mem.set_backpressure(25);
       u_mem.set_latency(2, 12);
       u_mem.set_slow_line_once(slow_line, 40000);
-      model.repair_barrier_stopped[0] = 1'b1;
+      model.repair_barrier_stop[0] = 1'b1;
       repair_boot(CFG_REBIND, 32'd20000);
       barrier_end = 32'(repair_boot_start) + 32'd20000;
       check(model.plan_task_host[0] == NUM_CORES - 1 && model.plan_master == 1,
@@ -233,6 +233,25 @@
         abort_reset_now("while core 0's aborted transfer waits for its read data");
         abort_clean_boot(ABORT_LONG_BUNDLES, 16, 16);
         continue;
+      end
+
+      // while the read is owed the controller drains with BUSY and the coordinator waits in
+      // PHASE 2
+      abort_wait_phase(2, "barrier", ok);
+      if (!ok) return;
+      repeat (1000) @(posedge clk);
+      begin
+        bit [31:0] status;
+        bit [31:0] coord;
+        reg_read(xfer_reg(0, `PG_XFER_STATUS), status);
+        reg_read(`PG_REG_COORD, coord);
+        if (u_mem.slow_answered == 0) begin
+          check(status[3:0] == 4'b0001, $sformatf("XFER_0 STATUS 0x%02h while the aborted read is owed, expected BUSY alone",
+                                                  status));
+          check(coord[6:4] == 3'd2, $sformatf("COORD 0x%04h while the aborted read is owed, expected PHASE 2", coord));
+        end else begin
+          fail("the slow read was answered before the drain could be observed");
+        end
       end
 
       // the read was accepted before the barrier and answered after it
@@ -403,7 +422,7 @@
       abort_tasks(24, ABORT_BURST_WORDS, 16);
       abort_clear_monitor();
       u_mem.set_latency(4, 4);
-      model.repair_barrier_stopped[0] = 1'b1;
+      model.repair_barrier_stop[0] = 1'b1;
       for (int offset = 0; offset < 4 * ABORT_BURST_WORDS; offset += 4) skip_dtcm_word[0][DATA_DST+offset] = 1'b1;
       repair_boot(CFG_REBIND, 32'(burst_done) + 32'(offsets[point]));
       abort_wait_phase(3, "global phase after the abort", ok);

@@ -110,7 +110,7 @@ coverage: $(cov_results)
 	$(foreach group,$(cov_groups),$(call cov_group_figures,$(group)))
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(foreach group,$(cov_groups),$(COV_BUILD)/$(group)/merged.dat)
 	python3 dv/coverage/rtl_coverage.py $(COV_BUILD)/merged.dat $(COV_EXCLUSIONS) $(COV_BUILD)/rtl.dat \
-	  --table $(COV_BUILD)/files.tsv > /dev/null || [ $$? -eq 3 ]
+	  --known $(DV_KNOWN) --table $(COV_BUILD)/files.tsv > /dev/null || [ $$? -eq 3 ]
 	@rm -rf $(COV_BUILD)/annotate
 	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-points $(COV_BUILD)/rtl.dat > /dev/null
 	verilator_coverage --report summary $(COV_BUILD)/rtl.dat | tee $(COV_BUILD)/summary.txt
@@ -125,5 +125,6 @@ coverage: $(cov_results)
 	  if (figure < min) { low++; print "coverage: " $$1 " " $$3 " is under " min "%" } } \
 	  END { if (seen != 2) { print "coverage: no line and branch figures"; exit 1 } exit low > 0 }' \
 	  $(COV_BUILD)/summary.txt
+	@grep '^  known miss' $(COV_BUILD)/files.tsv || true
 	@! grep -q '^  not reached' $(COV_BUILD)/files.tsv || { echo "coverage: cover points not reached"; exit 1; }
 	@echo "coverage: line and branch at or above $(COV_MIN)%, every cover point reached or listed ($(COV_BUILD)/files.tsv)"

@@ -67,6 +67,17 @@ def cover_reason(exclusions, key):
     return None
 
 
+def read_known(path):
+    """Cover points that are known not to be reached, with their reasons."""
+    known = {}
+    with open(path) as handle:
+        for text in handle:
+            if text.startswith("cover-"):
+                name, _, reason = text[len("cover-"):].rstrip("\n").partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged")
@@ -75,7 +86,9 @@ def main():
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--table")
     parser.add_argument("--partial", action="store_true", help="one build's runs, so unused exclusions are allowed")
+    parser.add_argument("--known", help="known-failures file: cover-FILE:LINE entries are reported, not failed")
     args = parser.parse_args()
+    known = read_known(args.known) if args.known else {}
 
     exclusions = read_exclusions(args.exclusions)
     totals = defaultdict(lambda: defaultdict(lambda: [0, 0]))
@@ -135,11 +148,14 @@ def main():
     rows.append("\t".join(["total", *(str(value) for kind in COUNTED for value in sums[kind])]))
     rows.append(f"excluded points\t{dropped}")
     reached = sum(1 for count in cover.values() if count > 0)
-    missed = [key for key in sorted(cover) if cover[key] == 0 and unreachable[key] is None]
+    missed = [key for key in sorted(cover) if cover[key] == 0 and unreachable[key] is None
+              and f"{key[0]}:{key[1]}" not in known]
+    known_missed = [key for key in sorted(cover) if cover[key] == 0 and f"{key[0]}:{key[1]}" in known]
     listed = [key for key in sorted(cover) if cover[key] == 0 and unreachable[key] is not None]
     rows.append(f"cover points reached\t{reached} of {len(cover)}")
     rows += [f"  not reached\t{key[0]}:{key[1]} {key[2]}" for key in missed]
     rows += [f"  unreachable\t{key[0]}:{key[1]} {key[2]}: {unreachable[key]}" for key in listed]
+    rows += [f"  known miss\t{key[0]}:{key[1]} {key[2]}: {known[f'{key[0]}:{key[1]}']}" for key in known_missed]
     text = "\n".join(rows) + "\n"
     if args.table:
         with open(args.table, "w") as handle:

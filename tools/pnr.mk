@@ -76,10 +76,22 @@ EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
 EQ_FILES_pg_cluster := $(RTL_F)
 EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_$(PNR_CLUSTER_BUILD)),-G $(p))
 
+# The core's proof is guided by the inner stages of its synthesis. The recipe of
+# make synth-core runs again with --stages in a folder of its own, and its
+# netlist must equal the one that was laid out, byte for byte.
+EQ_HINTS := pg_core
+EQ_STAGES_BUILD := $(BUILD)/eq/stages
+
+$(EQ_STAGES_BUILD)/syn/pg_core.v: pnr-force
+	$(MAKE) BUILD=$(EQ_STAGES_BUILD) \
+	  SYNTH_PARAMS_pg_core="$(SYNTH_PARAMS_pg_core) --stages $(CURDIR)/$(EQ_STAGES_BUILD)/pg_core_stages" $@
+	cmp $@ $(BUILD)/syn/pg_core.v
+
 define eq_block
 .PHONY: pnr-equiv-$(1)
-pnr-equiv-$(1):
+pnr-equiv-$(1): $(if $(filter $(1),$(EQ_HINTS)),$(EQ_STAGES_BUILD)/syn/$(1).v)
 	rm -rf $(BUILD)/eq/$(1) && mkdir -p $(BUILD)/eq/$(1)/in
+	$(if $(filter $(1),$(EQ_HINTS)),cp -r $(EQ_STAGES_BUILD)/$(1)_stages $(BUILD)/eq/$(1)/in/stages)
 	gatesyn ref --top $(1) $(foreach l,$(filter %fakeram7_2048x39.lib %fakeram7_256x256.lib,$(ASAP7_SLOW_LIBS)),--lib $(l)) \
 	  $(EQ_PARAMS_$(1)) -D PG_ASAP7_MACROS --findings $(BUILD)/eq/$(1)/ref.findings \
 	  -f $(EQ_FILES_$(1)) -o $(BUILD)/eq/$(1)/in/ref.v > $(BUILD)/eq/$(1)/ref.log 2>&1 \
@@ -100,7 +112,8 @@ pnr-equiv-$(1):
 	  "threads: $(EQ_JOBS)" \
 	  "budget_wall_s: $(EQ_WALL)" \
 	  "report_json: 'report.json'" \
-	  "log_file: 'eqcheck.log'" > $(BUILD)/eq/$(1)/job.yaml
+	  "log_file: 'eqcheck.log'" \
+	  $(if $(filter $(1),$(EQ_HINTS)),"hints: ['in/stages']") > $(BUILD)/eq/$(1)/job.yaml
 	cd $(BUILD)/eq/$(1) && /usr/bin/time -f 'elapsed %e s' eqcheck --config job.yaml > result.txt 2>&1; \
 	  status=$$$$?; tail -5 result.txt; echo "equivalence $(1): exit $$$$status"; exit $$$$status
 endef

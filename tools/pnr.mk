@@ -5,9 +5,10 @@ PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-# The cluster is laid out at the default build, or at another shipped build
-# (PNR_CLUSTER_BUILD=minimal) synthesized by the same recipe in a folder of its own.
-PNR_CLUSTER_BUILD ?= default
+# The whole default cluster does not finish within an hour, so the cluster is
+# laid out at the minimal build, synthesized by the same recipe in a folder of
+# its own. PNR_CLUSTER_BUILD=default takes the whole cluster.
+PNR_CLUSTER_BUILD ?= minimal
 pnr_build = $(if $(filter pg_cluster,$(1)),$(PNR_CLUSTER_BUILD),default)
 pnr_name = $(1)$(if $(filter default,$(call pnr_build,$(1))),,-$(call pnr_build,$(1)))
 pnr_syn = $(if $(filter default,$(call pnr_build,$(1))),$(BUILD)/syn,$(BUILD)/$(call pnr_build,$(1))/syn)

@@ -77,7 +77,7 @@ Outside CI:
 | target | what it does |
 |---|---|
 | `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
-| `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. `PNR_CLUSTER_BUILD=minimal` lays out the cluster at the minimal build. A second call goes on from the last finished stage |
+| `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. The cluster is laid out at the minimal build (one core, two units, 32 registers), and `PNR_CLUSTER_BUILD=default` takes the whole default cluster. A second call goes on from the last finished stage |
 | `make pnr-equiv` | equivalence of each routed netlist with its RTL (`make pnr-equiv-pg_core`, `make pnr-equiv-pg_cluster`) |
 | `make gate-smoke`, `make gate-reset` | the synthesized default cluster of `make synth` in simulation from unknown register values: the smoke test against the model, and every control output known after reset |
 | `make formal` | proofs of the router's properties at two, three and four units, and of the static capability at two to eight units (`dv/formal`) |
@@ -105,8 +105,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
-| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps, 94,180 cells | no negative slack | `make synth-core` |
-| one core, worst path by stage (endpoint group), slack | IF1 +287, IF2 +339, ID +399, ID boundary registers +380, RR +1062, EX1 +208, EX2 +254, load-store unit +403 ps | no negative slack | `make synth-core` |
+| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +199.6 ps (EX1, the multiply into `ex2_term` of unit 0), 92,874 cells of which 10,427 registers. Worst hold slack -46.0 ps with ideal clocks, before any hold fixing | no negative slack | `make synth-core` |
+| one core, worst path by stage (endpoint group), slack | IF1 +226, IF2 +328, ID +321, ID boundary registers +349, RR +1,161, EX1 +200, EX2 +298, load-store unit +314 ps | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps (EX1 of core 2), 633,871 cells of which 97,275 registers and 48 RAM macros, no unit negative. Worst hold slack -19 ps, from the `m_axi_bresp` input into its skid register, with ideal clocks and before any hold fixing | no negative slack | `make synth` |
 | whole default cluster, worst setup slack per unit (endpoint group) | core stages: IF1 +224, IF2 +249, ID +254, ID boundary registers +297, RR +1,028, EX1 +208, EX2 +245, load-store unit +500. Self-test units +1,013, crossbar +838, AXI4 manager +1,296, host port +1,357, register block +1,175, interrupt controller +681, coordinator +1,025, transfer controllers +474, repair ports +1,381, engines +950, TAP +5,763 and debug TCK side +19,360 (20 ns TCK), debug clk side +1,011 ps | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
@@ -116,7 +116,7 @@ The synthesis figures above are timed with ideal clocks and no wires. The layout
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
 | one core, default build | 133,891 cells, 12 macros, 54,837 um2, 48.6% | 136,141 of 136,141, 0 | +84.5 ps, +30.1 ps (0, 0) | +784.6 ps, +7.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
-| cluster at the minimal build (1 core, 2 units, 32 registers; `PNR_CLUSTER_BUILD=minimal`) | 145,687 cells, 12 macros, 56,640 um2, 49.2% | 146,279 of 146,279, 0 | +368.6 ps, +40.2 ps (0, 0) | +1,121.1 ps, +16.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| cluster at the minimal build (1 core, 2 units, 32 registers) | 145,687 cells, 12 macros, 56,640 um2, 49.2% | 146,279 of 146,279, 0 | +368.6 ps, +40.2 ps (0, 0) | +1,121.1 ps, +16.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
 The whole default cluster was not laid out (known issues). The first layout of the core missed hold at BC by 10.2 ps (TNS -85.7 ps) at the data pins of the program TCM macros, with hold repaired to zero margin. The figures above are from the second, which repairs hold with 25 ps to spare.
 
@@ -124,6 +124,7 @@ The whole default cluster was not laid out (known issues). The first layout of t
 |---|---|---|---|
 | synthesized default cluster (netlist of `make synth`, 627,507 cells) in simulation from unknown register values, platform cell models, no specify blocks: smoke test (boot from the task table over AXI, a program on each core) compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters. The register-by-register comparison of the retire monitor needs RTL nets and is left out | pass, 553 checks, 17,651 cycles, 8 minutes | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks | pass | `make gate-reset` |
+| equivalence of the routed netlist of the minimal cluster (`6_final.v`, 145,687 cells) with its RTL, the 12 RAM macros compared at their pins | equivalent (exit 0) in 222 s on 2 threads: registers matched freely from any power-up of the netlist (`mode: replace`), an x of the RTL taken as any value, glitch and crossing guards off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
 

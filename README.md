@@ -107,8 +107,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +199.6 ps (EX1, the multiply into `ex2_term` of unit 0), 92,874 cells of which 10,427 registers. Worst hold slack -46.0 ps with ideal clocks, before any hold fixing | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +226, IF2 +328, ID +321, ID boundary registers +349, RR +1,161, EX1 +200, EX2 +298, load-store unit +314 ps | no negative slack | `make synth-core` |
-| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps (EX1 of core 2), 633,871 cells of which 97,275 registers and 48 RAM macros, no unit negative. Worst hold slack -19 ps, from the `m_axi_bresp` input into its skid register, with ideal clocks and before any hold fixing | no negative slack | `make synth` |
-| whole default cluster, worst setup slack per unit (endpoint group) | core stages: IF1 +224, IF2 +249, ID +254, ID boundary registers +297, RR +1,028, EX1 +208, EX2 +245, load-store unit +500. Self-test units +1,013, crossbar +838, AXI4 manager +1,296, host port +1,357, register block +1,175, interrupt controller +681, coordinator +1,025, transfer controllers +474, repair ports +1,381, engines +950, TAP +5,763 and debug TCK side +19,360 (20 ns TCK), debug clk side +1,011 ps | no negative slack | `make synth` |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +209.9 ps (ID of core 2), 627,507 cells of which 97,231 registers and 48 RAM macros, no unit negative. Worst hold slack -19.3 ps, from the `m_axi_bresp` input into its skid register, with ideal clocks and before any hold fixing | no negative slack | `make synth` |
+| whole default cluster, worst setup slack per unit (endpoint group) | core stages: IF1 +220, IF2 +285, ID +210, ID boundary registers +282, RR +1,109, EX1 +307, EX2 +383, load-store unit +613. Self-test units +895, crossbar +770, AXI4 manager +1,186, host port +1,529, register block +1,023, interrupt controller +564, coordinator +1,037, transfer controllers +473, repair ports +1,381, engines +954, TAP +5,708 and debug TCK side +19,285 (20 ns TCK), debug clk side +1,116 ps | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
 The synthesis figures above are timed with ideal clocks and no wires. The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the TCK of the cluster constraints. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair. Area is that of all instances with the RAM macros, and utilization its share of the core area.

@@ -111,7 +111,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | whole default cluster, worst setup slack per unit (endpoint group) | core stages: IF1 +220, IF2 +285, ID +210, ID boundary registers +282, RR +1,109, EX1 +307, EX2 +383, load-store unit +613. Self-test units +895, crossbar +770, AXI4 manager +1,186, host port +1,529, register block +1,023, interrupt controller +564, coordinator +1,037, transfer controllers +473, repair ports +1,381, engines +954, TAP +5,708 and debug TCK side +19,285 (20 ns TCK), debug clk side +1,116 ps | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The synthesis figures above are timed with ideal clocks and no wires. The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the TCK of the cluster constraints. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair. Area is that of all instances with the RAM macros, and utilization its share of the core area.
+The synthesis figures above are timed with ideal clocks and no wires. The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and 20 ns for TCK, the period that the cluster constraints still assume (known issues). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair. Area is that of all instances with the RAM macros, and utilization its share of the core area.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|

@@ -23,7 +23,7 @@ $(BUILD)/%/syn/pg_cluster.v: pnr-force
 
 # Port delays count from virtual clocks, which follow the clock tree from the
 # placement on: the hook sets this in the placed design that the later steps
-# read.
+# read. A second hook checks the routed wires for opens before the final report.
 #
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
@@ -41,6 +41,7 @@ pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) \
 	  POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_port_clocks.tcl \
+	  PRE_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_wiring.tcl \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc \

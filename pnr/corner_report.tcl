@@ -56,7 +56,6 @@ puts $report "cells: $cells"
 puts $report "macros: $macros"
 puts $report "signal nets: $signal_nets"
 puts $report "routed nets: $routed_nets"
-puts $report "wiring faults: [check_wiring]"
 foreach corner $::env(CORNERS) {
   lassign [corner_slacks $corner max] setup_worst setup_total
   lassign [corner_slacks $corner min] hold_worst hold_total

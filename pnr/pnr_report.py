@@ -36,12 +36,15 @@ def read_json(path):
         raise ReportError(f"{path}: {error}") from error
 
 
-def read_corners(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
+def read_corners(paths):
     counts = {}
     corners = {}
-    for line in path.read_text().splitlines():
+    lines = []
+    for path in paths:
+        if not path.is_file():
+            raise ReportError(f"missing report {path}")
+        lines += [(path, line) for line in path.read_text().splitlines()]
+    for path, line in lines:
         if not line.strip():
             continue
         match = COUNT_LINE.match(line)
@@ -55,10 +58,10 @@ def read_corners(path):
         raise ReportError(f"{path}: cannot read line {line!r}")
     for name in ("cells", "macros", "signal nets", "routed nets", "wiring faults"):
         if name not in counts:
-            raise ReportError(f"{path}: no {name} line")
+            raise ReportError(f"{paths[0].parent}: no {name} line")
     for corner in ("WC", "BC"):
         if corner not in corners:
-            raise ReportError(f"{path}: no corner {corner}")
+            raise ReportError(f"{paths[0].parent}: no corner {corner}")
     return counts, corners
 
 
@@ -71,7 +74,7 @@ def block_figures(work):
     route_path = logs[0] / "5_2_route.json"
     finish = read_json(finish_path)
     route = read_json(route_path)
-    counts, corners = read_corners(reports[0] / "6_corners.rpt")
+    counts, corners = read_corners([reports[0] / "6_corners.rpt", reports[0] / "6_wiring.rpt"])
     return {
         "block": work.name,
         "area": metric(finish, finish_path, "finish__design__instance__area"),

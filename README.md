@@ -124,7 +124,7 @@ The whole default cluster was not laid out (known issues). The first layout of t
 |---|---|---|---|
 | synthesized default cluster (netlist of `make synth`, 627,507 cells) in simulation from unknown register values, platform cell models, no specify blocks: smoke test (boot from the task table over AXI, a program on each core) compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters. The register-by-register comparison of the retire monitor needs RTL nets and is left out | pass, 553 checks, 17,651 cycles, 8 minutes | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks | pass | `make gate-reset` |
-| equivalence of the routed netlist of the core (`6_final.v`, 133,891 cells) with its RTL, the 12 RAM macros compared at their pins | equivalent (exit 0) in 106 s on 4 threads, guided by the inner stages of the core's synthesis (rerun by the same recipe, 2.5 minutes, and checked to give the laid-out netlist byte for byte), registers matched freely from any power-up of the netlist (`mode: replace`), an x of the RTL taken as any value. A run without these hints on 2 threads had no answer after 47 minutes and was stopped | proved | `make pnr-equiv-pg_core` |
+| equivalence of the routed netlist of the core (`6_final.v`, 133,891 cells) with its RTL, the 12 RAM macros compared at their pins | equivalent (exit 0) in 106 s on 4 threads, guided by the inner stages of the core's synthesis (rerun by the same recipe and checked to give the laid-out netlist byte for byte; 2 minutes 44 seconds for the whole target), registers matched freely from any power-up of the netlist (`mode: replace`), an x of the RTL taken as any value. A run without these hints on 2 threads had no answer after 47 minutes and was stopped | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster (`6_final.v`, 145,687 cells) with its RTL, the 12 RAM macros compared at their pins | equivalent (exit 0) in 222 s on 2 threads: registers matched freely from any power-up of the netlist (`mode: replace`), an x of the RTL taken as any value, glitch and crossing guards off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.

@@ -5,9 +5,10 @@ PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-# The cluster is laid out at the default build, or at another shipped build
-# (PNR_CLUSTER_BUILD=minimal) synthesized by the same recipe in a folder of its own.
-PNR_CLUSTER_BUILD ?= default
+# The whole default cluster does not finish within an hour, so the cluster is
+# laid out at the minimal build, synthesized by the same recipe in a folder of
+# its own. PNR_CLUSTER_BUILD=default takes the whole cluster.
+PNR_CLUSTER_BUILD ?= minimal
 pnr_build = $(if $(filter pg_cluster,$(1)),$(PNR_CLUSTER_BUILD),default)
 pnr_name = $(1)$(if $(filter default,$(call pnr_build,$(1))),,-$(call pnr_build,$(1)))
 pnr_syn = $(if $(filter default,$(call pnr_build,$(1))),$(BUILD)/syn,$(BUILD)/$(call pnr_build,$(1))/syn)
@@ -22,7 +23,7 @@ $(BUILD)/%/syn/pg_cluster.v: pnr-force
 
 # Port delays count from virtual clocks, which follow the clock tree from the
 # placement on: the hook sets this in the placed design that the later steps
-# read.
+# read. A second hook checks the routed wires for opens before the final report.
 #
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
@@ -40,6 +41,7 @@ pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) \
 	  POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_port_clocks.tcl \
+	  PRE_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_wiring.tcl \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc \
@@ -76,10 +78,22 @@ EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
 EQ_FILES_pg_cluster := $(RTL_F)
 EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_$(PNR_CLUSTER_BUILD)),-G $(p))
 
+# The core's proof is guided by the inner stages of its synthesis. The recipe of
+# make synth-core runs again with --stages in a folder of its own, and its
+# netlist must equal the one that was laid out, byte for byte.
+EQ_HINTS := pg_core
+EQ_STAGES_BUILD := $(BUILD)/eq/stages
+
+$(EQ_STAGES_BUILD)/syn/pg_core.v: pnr-force
+	$(MAKE) BUILD=$(EQ_STAGES_BUILD) \
+	  SYNTH_PARAMS_pg_core="$(SYNTH_PARAMS_pg_core) --stages $(CURDIR)/$(EQ_STAGES_BUILD)/pg_core_stages" $@
+	cmp $@ $(BUILD)/syn/pg_core.v
+
 define eq_block
 .PHONY: pnr-equiv-$(1)
-pnr-equiv-$(1):
+pnr-equiv-$(1): $(if $(filter $(1),$(EQ_HINTS)),$(EQ_STAGES_BUILD)/syn/$(1).v)
 	rm -rf $(BUILD)/eq/$(1) && mkdir -p $(BUILD)/eq/$(1)/in
+	$(if $(filter $(1),$(EQ_HINTS)),cp -r $(EQ_STAGES_BUILD)/$(1)_stages $(BUILD)/eq/$(1)/in/stages)
 	gatesyn ref --top $(1) $(foreach l,$(filter %fakeram7_2048x39.lib %fakeram7_256x256.lib,$(ASAP7_SLOW_LIBS)),--lib $(l)) \
 	  $(EQ_PARAMS_$(1)) -D PG_ASAP7_MACROS --findings $(BUILD)/eq/$(1)/ref.findings \
 	  -f $(EQ_FILES_$(1)) -o $(BUILD)/eq/$(1)/in/ref.v > $(BUILD)/eq/$(1)/ref.log 2>&1 \
@@ -100,7 +114,8 @@ pnr-equiv-$(1):
 	  "threads: $(EQ_JOBS)" \
 	  "budget_wall_s: $(EQ_WALL)" \
 	  "report_json: 'report.json'" \
-	  "log_file: 'eqcheck.log'" > $(BUILD)/eq/$(1)/job.yaml
+	  "log_file: 'eqcheck.log'" \
+	  $(if $(filter $(1),$(EQ_HINTS)),"hints: ['in/stages']") > $(BUILD)/eq/$(1)/job.yaml
 	cd $(BUILD)/eq/$(1) && /usr/bin/time -f 'elapsed %e s' eqcheck --config job.yaml > result.txt 2>&1; \
 	  status=$$$$?; tail -5 result.txt; echo "equivalence $(1): exit $$$$status"; exit $$$$status
 endef

@@ -108,6 +108,7 @@ package pg_xbar_tb_pkg;
     logic lsu;
     logic repair;
     logic host_like;
+    logic own_rights;
     int own;
     int core;
     logic [31:0] last_line;
@@ -116,6 +117,8 @@ package pg_xbar_tb_pkg;
     repair = port >= num_cores && port < 2 * num_cores;
     own = port % num_cores;
     host_like = (!lsu && !repair) || (repair && context_now.host_rights[own]);
+    // a repair port that runs with the host's rights has none of its own
+    own_rights = repair && !context_now.host_rights[own];
 
     // data TCMs: only the defect record at 0xFF00 is guarded
     if (target < num_cores) begin
@@ -128,7 +131,7 @@ package pg_xbar_tb_pkg;
     if (target < 2 * num_cores) begin
       core = target - num_cores;
       if (host_like && context_now.halted[core] && !context_now.boot_running) return 1'b0;
-      if (repair && own == core && context_now.own_ptcm[core]) return 1'b0;
+      if (own_rights && own == core && context_now.own_ptcm[core]) return 1'b0;
       if (repair && context_now.master[own]) return 1'b0;
       return 1'b1;
     end
@@ -138,7 +141,7 @@ package pg_xbar_tb_pkg;
     if (len != 0) begin
       core = int'(addr[10:8]);
       if (addr[15:11] != 5'b00010 || core >= num_cores || int'(addr[7:4]) + int'(len) > 2) return 1'b1;
-      return !((repair && own == core && context_now.local_rights[core]) ||
+      return !((own_rights && own == core && context_now.local_rights[core]) ||
                (host_like && context_now.halted[core] && !context_now.boot_running));
     end
     for (int word = 0; word < 4; word++) begin
@@ -152,9 +155,9 @@ package pg_xbar_tb_pkg;
         RegBoot: allowed = host_like && !context_now.boot_running;
         RegBootHalted: allowed = host_like && !context_now.boot_running && context_now.halted[core];
         RegFmap:
-        allowed = (repair && own == core && context_now.local_rights[core]) ||
+        allowed = (own_rights && own == core && context_now.local_rights[core]) ||
             (host_like && !context_now.boot_running && context_now.halted[core]);
-        RegKey: allowed = repair && own == core;
+        RegKey: allowed = own_rights && own == core;
         default: allowed = 1'b1;
       endcase
       if (!allowed) return 1'b1;

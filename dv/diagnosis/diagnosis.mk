@@ -15,7 +15,7 @@ $(DIAGNOSIS_PATTERNS): $(SELFTEST_GEN_F) dv/model/selftest_signatures.sv dv/mode
 	$(call sim_run,$(SELFTEST_GEN_F),selftest_signatures,1,+OUT=$(DIAGNOSIS_BUILD)/signatures.v +PATTERNS=$@) \
 	  > $(DIAGNOSIS_BUILD)/generate.log 2>&1 || { cat $(DIAGNOSIS_BUILD)/generate.log; exit 1; }
 
-DIAGNOSIS_SETUP = @$(DIAGNOSIS_PYTHON) -c 'import kyupy, numba' 2> /dev/null || $(DIAGNOSIS_PYTHON) -m pip install -q kyupy numba
+DIAGNOSIS_SETUP = @$(DIAGNOSIS_PYTHON) -c 'import kyupy, numba, pycosat' 2> /dev/null || $(DIAGNOSIS_PYTHON) -m pip install -q kyupy numba pycosat
 DIAGNOSIS_LIBERTY = $(foreach lib,$(ASAP7_SLOW_LIBS),$(if $(findstring asap7sc7p5t_,$(lib)),$(lib)))
 DIAGNOSIS_NETLISTS = --alu $(BUILD)/syn/pg_alu.v --shifter $(BUILD)/syn/pg_shifter.v --mac $(BUILD)/syn/pg_mac.v
 

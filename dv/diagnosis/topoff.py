@@ -24,6 +24,7 @@ import time
 import numpy as np
 
 import diagnosis as d
+import topoff_sat
 import topoff_table
 
 MASK32 = d.MASK32
@@ -357,12 +358,62 @@ def generate(name, session, draw, netlist, liberty, sessions, pool, seed, jobs, 
     matrix = detection_matrix(sim, missed, jobs)
     chosen = greedy_cover(matrix)
     found_by_pool = int(matrix.any(axis=1).sum())
+    patterns = [candidates[index] for index in chosen]
+    notes = [f'finds {int(matrix[:, index].sum())} faults that the other patterns miss' for index in chosen]
+
+    # SAT for the faults that no candidate finds: a legal pattern, or a proof that none exists
+    leftovers = [fault for fault, row in zip(missed, matrix) if not row.any()]
+    miter = topoff_sat.Miter(circuit)
+    targeted, proved, undecided = [], [], []
+    for fault in leftovers:
+        accumulate = name == 'MAC' and 'accumulate' in verdicts_of.operator.cone_outputs(fault[0])
+        values, how = topoff_sat.solve(name, miter, fault, accumulate)
+        if values is None:
+            (proved if how == 'proved' else undecided).append(fault)
+        else:
+            targeted.append(sat_pattern(name, values, how))
+    found_by_sat = 0
+    if targeted:
+        sat_sim = MacCandidates(circuit, targeted) if name == 'MAC' else CombinationalCandidates(
+            circuit, *((d.alu_stimulus, [('result', 32)]) if name == 'ALU' else
+                       (d.shift_stimulus, [('result', 32), ('saturated', 1)])), targeted)
+        sat_matrix = detection_matrix(sat_sim, leftovers, 1)
+        sat_chosen = greedy_cover(sat_matrix)
+        found_by_sat = int(sat_matrix.any(axis=1).sum())
+        undecided += [fault for fault, row, in zip(leftovers, sat_matrix)
+                      if not row.any() and fault not in proved and fault not in undecided]
+        patterns += [targeted[index] for index in sat_chosen]
+        notes += [f'by SAT, finds {int(sat_matrix[:, index].sum())} faults that no candidate finds'
+                  for index in sat_chosen]
     log.append(f'{name}: {len(faults)} simulated fault classes ({len(classes)} in all), {len(missed)} missed by the '
-               f'corner, walk and random patterns; {pool} candidates find {found_by_pool} of them, and '
-               f'{len(chosen)} top-off patterns find as many ({time.time() - start:.0f} s)')
+               f'corner, walk and random patterns; {pool} candidates find {found_by_pool} of them and SAT patterns '
+               f'{found_by_sat} more, with {len(patterns)} top-off patterns; no legal pattern finds {len(proved)} '
+               f'(proved by SAT), {len(undecided)} undecided ({time.time() - start:.0f} s)')
     print(log[-1], flush=True)
-    return [candidates[index] for index in chosen], [f'finds {int(matrix[:, index].sum())} faults that the other patterns miss'
-                                                     for index in chosen]
+    for fault in proved + undecided:
+        line = circuit.lines[fault[0]]
+        cone = ','.join(sorted(verdicts_of.operator.cone_outputs(fault[0])))
+        log.append(f'    {d.fault_site(line, fault[1])} [{cone}] ' + ('no legal pattern' if fault in proved else 'undecided'))
+    return patterns, notes
+
+
+def sat_pattern(name, values, how):
+    """The top-off pattern that realizes a SAT answer on the operator's ports."""
+    if name == 'ALU':
+        return {'op': values['op'], 'fn': values['fn'], 'select': values['cond'], 'a': values['operand_a'],
+                'b': values['operand_b'], 'imm': values['immediate'], 'load': 0, 't': 0}
+    if name == 'shifter':
+        return {'op': values['op'], 'fn': values['fn'], 'select': values['shamt'], 'a': values['operand_a'],
+                'b': values['register_amount'], 'imm': 0, 'load': 0, 't': 0}
+    if how == 'any':
+        return {'op': d.MAC_MUL, 'fn': values['fn'], 'select': 0, 'a': values['operand_a'], 'b': values['operand_b'],
+                'imm': 0, 'load': 1, 't': values['accumulator']}
+    if how == 'accwr':
+        return {'op': d.MAC_ACCWR, 'fn': 0, 'select': 0, 'a': values['term'], 'b': 0, 'imm': 0, 'load': 1,
+                't': values['accumulator']}
+    code = {(0, 0): d.MAC_MAC, (0, 1): d.MAC_MSU, (1, 0): d.MAC_MACZ}[(values['clear'], values['subtract'])]
+    return {'op': code, 'fn': 0 if how == 'signed product' else 4, 'select': 0, 'a': values['term'] & 0xFFFF,
+            'b': 1, 'imm': 0, 'load': 1, 't': values['accumulator']}
 
 
 def main():

@@ -35,111 +35,111 @@ module pg_selftest_topoff (
     {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} = 149'd0;
     case ({operator, index})
       10'h000: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h2, 5'h00, 32'hffffefff, 32'hfffffffe, 32'he2e49933, 1'h0, 40'h0000000000};  // finds 9 missed faults
+          {3'h0, 4'h2, 5'h00, 32'hffffefff, 32'hfffffffe, 32'he2e49933, 1'h0, 40'h0000000000};  // finds 9 faults that the other patterns miss
       10'h001: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h4, 5'h00, 32'h5d703d51, 32'ha28fc2af, 32'ha28fc2af, 1'h0, 40'h0000000000};  // finds 8 missed faults
+          {3'h0, 4'h4, 5'h00, 32'h5d703d51, 32'ha28fc2af, 32'ha28fc2af, 1'h0, 40'h0000000000};  // finds 8 faults that the other patterns miss
       10'h002: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h3, 5'h00, 32'h04000000, 32'hb95bbe77, 32'hb95bbe77, 1'h0, 40'h0000000000};  // finds 8 missed faults
+          {3'h0, 4'h3, 5'h00, 32'h04000000, 32'hb95bbe77, 32'hb95bbe77, 1'h0, 40'h0000000000};  // finds 8 faults that the other patterns miss
       10'h003: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h4, 4'h2, 5'h00, 32'h00000001, 32'h00000001, 32'h20e6435f, 1'h0, 40'h0000000000};  // finds 7 missed faults
+          {3'h4, 4'h2, 5'h00, 32'h00000001, 32'h00000001, 32'h20e6435f, 1'h0, 40'h0000000000};  // finds 7 faults that the other patterns miss
       10'h004: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h4, 5'h00, 32'hffffffff, 32'hfffffffe, 32'h60dfaf7d, 1'h0, 40'h0000000000};  // finds 7 missed faults
+          {3'h0, 4'h4, 5'h00, 32'hffffffff, 32'hfffffffe, 32'h60dfaf7d, 1'h0, 40'h0000000000};  // finds 7 faults that the other patterns miss
       10'h005: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h2, 5'h00, 32'hffff0000, 32'h0000ffff, 32'hffff0000, 1'h0, 40'h0000000000};  // finds 8 missed faults
+          {3'h0, 4'h2, 5'h00, 32'hffff0000, 32'h0000ffff, 32'hffff0000, 1'h0, 40'h0000000000};  // finds 8 faults that the other patterns miss
       10'h006: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h3, 5'h00, 32'h937496c1, 32'h937496c1, 32'hffc00000, 1'h0, 40'h0000000000};  // finds 4 missed faults
+          {3'h0, 4'h3, 5'h00, 32'h937496c1, 32'h937496c1, 32'hffc00000, 1'h0, 40'h0000000000};  // finds 4 faults that the other patterns miss
       10'h007: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h2, 5'h00, 32'h1dc5737d, 32'he23a8c83, 32'he23a8c83, 1'h0, 40'h0000000000};  // finds 5 missed faults
+          {3'h0, 4'h2, 5'h00, 32'h1dc5737d, 32'he23a8c83, 32'he23a8c83, 1'h0, 40'h0000000000};  // finds 5 faults that the other patterns miss
       10'h008: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h5, 5'h00, 32'hcd577fcf, 32'h32a88031, 32'h32a88031, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h1, 4'h5, 5'h00, 32'hcd577fcf, 32'h32a88031, 32'h32a88031, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h009: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h8, 5'h00, 32'hffffffef, 32'h000007ff, 32'h000007ff, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h0, 4'h8, 5'h00, 32'hffffffef, 32'h000007ff, 32'h000007ff, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h00a: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h0, 5'h00, 32'hf3daf754, 32'hf3daf755, 32'h0c2508aa, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h0, 4'h0, 5'h00, 32'hf3daf754, 32'hf3daf755, 32'h0c2508aa, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h00b: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h4, 5'h00, 32'hfffffdff, 32'h80000001, 32'h7ffffffe, 1'h0, 40'h0000000000};  // finds 4 missed faults
+          {3'h0, 4'h4, 5'h00, 32'hfffffdff, 32'h80000001, 32'h7ffffffe, 1'h0, 40'h0000000000};  // finds 4 faults that the other patterns miss
       10'h00c: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h5, 4'h0, 5'h01, 32'hfffffff0, 32'hfe000000, 32'hfbfffff0, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h5, 4'h0, 5'h01, 32'hfffffff0, 32'hfe000000, 32'hfbfffff0, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h00d: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'ha, 5'h00, 32'hfffffff0, 32'h7ffffff0, 32'h7ffffff0, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h0, 4'ha, 5'h00, 32'hfffffff0, 32'h7ffffff0, 32'h7ffffff0, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h00e: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h6, 5'h00, 32'h5f2dea4e, 32'ha0d215b1, 32'h5f2dea4e, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h0, 4'h6, 5'h00, 32'h5f2dea4e, 32'ha0d215b1, 32'h5f2dea4e, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h100: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h1, 5'h1e, 32'h7e9fffff, 32'h9e6981cb, 32'h00000000, 1'h0, 40'h0000000000};  // finds 4 missed faults
+          {3'h2, 4'h1, 5'h1e, 32'h7e9fffff, 32'h9e6981cb, 32'h00000000, 1'h0, 40'h0000000000};  // finds 4 faults that the other patterns miss
       10'h101: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h4, 5'h1f, 32'h00002000, 32'hec94303c, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h1, 4'h4, 5'h1f, 32'h00002000, 32'hec94303c, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h102: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h3, 5'h0f, 32'hfffff000, 32'h9f10d866, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h1, 4'h3, 5'h0f, 32'hfffff000, 32'h9f10d866, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h103: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h2, 5'h00, 32'h00000080, 32'h2cba6857, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 missed faults
+          {3'h2, 4'h2, 5'h00, 32'h00000080, 32'h2cba6857, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 faults that the other patterns miss
       10'h104: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h1, 5'h0b, 32'h00000800, 32'h480e775d, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 missed faults
+          {3'h2, 4'h1, 5'h0b, 32'h00000800, 32'h480e775d, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 faults that the other patterns miss
       10'h105: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h3, 5'h13, 32'h9f6b224d, 32'h0000001f, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h0, 4'h3, 5'h13, 32'h9f6b224d, 32'h0000001f, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h106: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h0, 5'h18, 32'hfeffffff, 32'h3eb96816, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h0, 5'h18, 32'hfeffffff, 32'h3eb96816, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h107: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h3, 5'h09, 32'h00000400, 32'h122d30da, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 missed faults
+          {3'h2, 4'h3, 5'h09, 32'h00000400, 32'h122d30da, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 faults that the other patterns miss
       10'h108: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h2, 5'h0f, 32'hbfffffff, 32'h2beac860, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h2, 5'h0f, 32'hbfffffff, 32'h2beac860, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h109: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h2, 5'h1e, 32'h9801db2d, 32'h2b1f5bc2, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 missed faults
+          {3'h2, 4'h2, 5'h1e, 32'h9801db2d, 32'h2b1f5bc2, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 faults that the other patterns miss
       10'h10a: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h3, 5'h12, 32'h0ff764f6, 32'h8f22fee1, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h0, 4'h3, 5'h12, 32'h0ff764f6, 32'h8f22fee1, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h10b: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h1, 5'h01, 32'hfffffffd, 32'h8adedeba, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h1, 5'h01, 32'hfffffffd, 32'h8adedeba, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h10c: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h2, 5'h0a, 32'h000003fe, 32'h3922fedf, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h2, 5'h0a, 32'h000003fe, 32'h3922fedf, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h10d: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h0, 5'h12, 32'hfffc0001, 32'h0c943337, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h2, 4'h0, 5'h12, 32'hfffc0001, 32'h0c943337, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h10e: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h2, 5'h04, 32'h0000000f, 32'hd45b80e2, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h2, 5'h04, 32'h0000000f, 32'hd45b80e2, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h10f: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h4, 5'h0d, 32'hffffe000, 32'h650fcba2, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h2, 4'h4, 5'h0d, 32'hffffe000, 32'h650fcba2, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h110: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h2, 5'h10, 32'hffffffff, 32'hffffffeb, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h0, 4'h2, 5'h10, 32'hffffffff, 32'hffffffeb, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h111: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h4, 5'h09, 32'h003ffffe, 32'h45f953a1, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h1, 4'h4, 5'h09, 32'h003ffffe, 32'h45f953a1, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h112: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h0, 5'h0a, 32'hfffffc01, 32'h08d237b8, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h2, 4'h0, 5'h0a, 32'hfffffc01, 32'h08d237b8, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h113: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h3, 5'h0e, 32'hffffff01, 32'h00000017, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h0, 4'h3, 5'h0e, 32'hffffff01, 32'h00000017, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h114: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h1, 5'h01, 32'hffffefff, 32'h4f0c45a9, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h1, 5'h01, 32'hffffefff, 32'h4f0c45a9, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h115: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h4, 5'h01, 32'h00000002, 32'h238f5573, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h4, 5'h01, 32'h00000002, 32'h238f5573, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h116: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h1, 5'h0e, 32'h00003fff, 32'h94c5f1ee, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 missed faults
+          {3'h2, 4'h1, 5'h0e, 32'h00003fff, 32'h94c5f1ee, 32'h00000000, 1'h0, 40'h0000000000};  // finds 3 faults that the other patterns miss
       10'h117: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h0, 5'h01, 32'h00000008, 32'hdfbe1f21, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h2, 4'h0, 5'h01, 32'h00000008, 32'hdfbe1f21, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h118: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h3, 5'h12, 32'h0003ffff, 32'h3624993b, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h3, 5'h12, 32'h0003ffff, 32'h3624993b, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h119: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h1, 5'h19, 32'h02000000, 32'hf492da02, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h1, 5'h19, 32'h02000000, 32'hf492da02, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h11a: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h4, 5'h15, 32'h00200000, 32'h384096e8, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h2, 4'h4, 5'h15, 32'h00200000, 32'h384096e8, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h11b: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h4, 5'h11, 32'hffffbfff, 32'h61ec8daf, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 missed faults
+          {3'h1, 4'h4, 5'h11, 32'hffffbfff, 32'h61ec8daf, 32'h00000000, 1'h0, 40'h0000000000};  // finds 1 faults that the other patterns miss
       10'h11c: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h4, 5'h0e, 32'h00004000, 32'hc60e5ad1, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h4, 5'h0e, 32'h00004000, 32'hc60e5ad1, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h11d: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h3, 5'h12, 32'hfffbffff, 32'ha3159b82, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 missed faults
+          {3'h2, 4'h3, 5'h12, 32'hfffbffff, 32'ha3159b82, 32'h00000000, 1'h0, 40'h0000000000};  // finds 2 faults that the other patterns miss
       10'h200: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h4, 4'h3, 5'h09, 32'he0b7c65e, 32'hea52454a, 32'h00000000, 1'h1, 40'hf7ffffffff};  // finds 3 missed faults
+          {3'h4, 4'h3, 5'h09, 32'he0b7c65e, 32'hea52454a, 32'h00000000, 1'h1, 40'hf7ffffffff};  // finds 3 faults that the other patterns miss
       10'h201: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h0, 5'h00, 32'h20008001, 32'h80017fff, 32'h00000000, 1'h1, 40'hc000000000};  // finds 2 missed faults
+          {3'h1, 4'h0, 5'h00, 32'h20008001, 32'h80017fff, 32'h00000000, 1'h1, 40'hc000000000};  // finds 2 faults that the other patterns miss
       10'h202: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h7, 5'h00, 32'h8000ffff, 32'h34fe7fff, 32'h00000000, 1'h1, 40'hf800000000};  // finds 2 missed faults
+          {3'h2, 4'h7, 5'h00, 32'h8000ffff, 32'h34fe7fff, 32'h00000000, 1'h1, 40'hf800000000};  // finds 2 faults that the other patterns miss
       10'h203: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h2, 5'h00, 32'hffff7ffe, 32'h00400001, 32'h00000000, 1'h1, 40'hefffffffff};  // finds 2 missed faults
+          {3'h1, 4'h2, 5'h00, 32'hffff7ffe, 32'h00400001, 32'h00000000, 1'h1, 40'hefffffffff};  // finds 2 faults that the other patterns miss
       10'h204: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h4, 4'h1, 5'h19, 32'h00010100, 32'h7ffe8001, 32'h00000000, 1'h1, 40'hbfffffffff};  // finds 2 missed faults
+          {3'h4, 4'h1, 5'h19, 32'h00010100, 32'h7ffe8001, 32'h00000000, 1'h1, 40'hbfffffffff};  // finds 2 faults that the other patterns miss
       10'h205: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h1, 4'h1, 5'h00, 32'h7fff8001, 32'h80018001, 32'h00000000, 1'h1, 40'h1000000000};  // finds 2 missed faults
+          {3'h1, 4'h1, 5'h00, 32'h7fff8001, 32'h80018001, 32'h00000000, 1'h1, 40'h1000000000};  // finds 2 faults that the other patterns miss
       10'h206: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h0, 4'h1, 5'h00, 32'h6bda38c4, 32'h6eb03f48, 32'h00000000, 1'h1, 40'hfffffffc00};  // finds 1 missed faults
+          {3'h0, 4'h1, 5'h00, 32'h6bda38c4, 32'h6eb03f48, 32'h00000000, 1'h1, 40'hfffffffc00};  // finds 1 faults that the other patterns miss
       10'h207: {op, fn, select, operand_a, operand_b, immediate, acc_load, acc_value} =
-          {3'h2, 4'h3, 5'h00, 32'hc4e10000, 32'h00011000, 32'h00000000, 1'h1, 40'hdfffffffff};  // finds 1 missed faults
+          {3'h2, 4'h3, 5'h00, 32'hc4e10000, 32'h00011000, 32'h00000000, 1'h1, 40'hdfffffffff};  // finds 1 faults that the other patterns miss
       default: ;
     endcase
   end

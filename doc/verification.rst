@@ -308,13 +308,17 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - DR-6, DR-21
      - pass at 2 to 8 units
    * - ``selftest_operator``, ``selftest_mux_path``, ``selftest_clean`` (``selftest_diagnosis``)
-     - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot: diagnosis sets exactly the bits of :doc:`repair` (a faulty ALU also marks the paths from its unit, a faulty mux the operators of its unit and the paths into its operand, and the paths from its unit for operand A, whose mux carries the value the unit produces), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
+     - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot, with the top-off patterns applied: diagnosis sets exactly the bits of :doc:`repair` (a faulty operator only its own bit, as the forwarding sessions from its unit then pass their values through its shifter or are skipped; a faulty mux the operators of its unit and the paths into its operand from the other units), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
      -
-     - ``selftest_operator`` passes at default, minimal and hetero, ``selftest_mux_path`` and ``selftest_clean`` at default, minimal and hetero. Maximal runs of the self-test tests are in ``make test-repair`` and were not run
+     - the three pass at the four builds
+   * - ``selftest_topoff`` (``make selftest-topoff-boot``, outside CI)
+     - a boot at the default build in which core 0's unit 0 shifter is the synthesized netlist with one net held, the first net by name whose stuck-at fault the shifter session finds with its top-off patterns and not without them (``dv/diagnosis/topoff_fault.py``): diagnosis marks exactly that shifter, and the tasks run as the model plans
+     -
+     - passes
    * - ``boot_one_fault_each``
      - every core with one operator fault that has a twin, 900-bundle random images, boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
      -
-     - passes at default (BOOT_CYCLES 32,333) and maximal (40,800)
+     - passes at default (BOOT_CYCLES 31,998) and maximal (40,380)
    * - ``dr19_defect_record``
      - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19
@@ -566,10 +570,10 @@ Measured targets
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
    * - 98% of collapsed stuck-at faults in the unit operators localized to operator and unit
      - ``make diagnosis``
-     - missed: 12,877 of 14,070 collapsed faults (91.5%) in the synthesized ALU, shifter and MAC, where tied cell inputs and gates without an output leave at most 92.8% reachable
+     - met: 14,231 of 14,283 collapsed faults (99.64%) in the synthesized ALU (99.62%), shifter (99.55%) and MAC (99.68%), each counted only when the map holds exactly its operator's bit. The 52 missed are proved by SAT to show under no legal encoding
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
-     - met: 32,333 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,800 at maximal (eight cores)
+     - met: 31,998 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,380 at maximal (eight cores), with the top-off patterns in every core's self-test
    * - 90% line and branch coverage
      - ``make coverage`` (``COV_CONFIGS=minimal``)
      - missed at the minimal build: lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion. The other builds have not been measured

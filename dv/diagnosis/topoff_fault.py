@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 """A shifter netlist with one stuck net that only the top-off patterns find, for a top-level boot run.
 
-It loads the synthesized shifter as make diagnosis does, simulates the stuck-at faults of the nets
-that the netlist names (a net with several readers, so that holding it is the fault), and takes the
-first net, by name, whose fault the shifter session finds with its top-off patterns and not with its
-corner, walk and random patterns alone. It writes that netlist again as module pg_shifter_faulty with
+It loads the synthesized shifter as make diagnosis does, simulates the stuck-at faults of the output
+nets of its single-output cells (holding such a net is the fault), and takes the first net, by name,
+whose fault the shifter session finds with its top-off patterns and not with its corner, walk and
+random patterns alone. It writes that netlist again as module pg_shifter_faulty with
 the net held at the stuck value, and a file list with the kit's cell models for the simulator.
 
 usage: topoff_fault.py --liberty LIB.. --netlist pg_shifter.v --patterns LISTING --cells MODEL.v..
@@ -34,12 +34,17 @@ def main():
                                      sessions[d.SESSION_SHIFT])
     if session.base == session.count:
         sys.exit('topoff_fault: the shifter session has no top-off patterns')
+    # the output net of each single-output cell, by instance name
+    text = open(args.netlist).read()
+    outputs = {m[1]: m[2] for m in re.finditer(r'^\s*\w+_ASAP7\w*\s+(\S+)\s*\(\s*\.Y\((\w+)\)', text, re.M)}
     nets = []
     for line in circuit.lines:
-        reader = line.reader
-        if line.circuit is not None and reader is not None and reader.kind == '__fork__' \
-                and re.fullmatch(r'_\d+_', reader.name):
-            nets.append((reader.name, line.index))
+        driver = line.driver
+        if line.circuit is None or driver is None or driver.kind in ('__fork__', 'input') or '~' in driver.name:
+            continue
+        net = outputs.get(driver.name)
+        if net is not None and re.fullmatch(r'_\d+_', net):
+            nets.append((net, line.index))
     chosen = None
     for name, index in sorted(nets):
         for value in (0, 1):
@@ -53,7 +58,6 @@ def main():
         sys.exit('topoff_fault: no named net whose fault only the top-off patterns find')
     net, value = chosen
 
-    text = open(args.netlist).read()
     text = re.sub(r'\bmodule\s+pg_shifter\b', 'module pg_shifter_faulty', text, count=1)
     held = f'{net}held'
     driver = re.compile(r'(\.(?:Y|CON|SN)\()' + re.escape(net) + r'(\))')

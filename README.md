@@ -96,13 +96,13 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | unit testbench runs passing | 27 of 27 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI), fresh clone | 34 minutes | ten minutes | `.ci/run` |
 | mutants (56 one-line faults, 50 of them in units in CI) | in CI: 43 killed, 5 proved equivalent (at reduced sizes or with submodules cut out), 2 survived and waived; out of CI: M11 and M22 killed, M62 proved, M20 proved on the fetch stage before its interrupt changes, M25 and M61 without a verdict (proof time-out) | every row killed or proved, at most two waived | `make mutants` |
-| fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
+| fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,479 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,718 cycles, 53 of them top-off patterns | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns (exactly that operator's fault-map bit set) | 14,231 of 14,283 (99.64%): ALU 99.62%, shifter 99.55%, MAC 99.68%; 117 of them by the top-off patterns. The 52 missed are proved by SAT to show under no legal encoding, and the netlists have no tied cell input and no gate without an output | 98% | `make diagnosis` |
 | line and branch coverage of `rtl/`, minimal build, 42 runs under Verilator | lines 90.1% (1,243 of 1,380), branches 89.5% (1,705 of 1,906), no exclusion | 90% each | `make coverage COV_CONFIGS=minimal` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) | 36 of 36 proved by PDR (unbounded) at two, three and four units, and the static capability at two to eight units in 9 of 9 | all proved | `make formal` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,671 at six, 6,604 at eight) | under 16,000 at six units | `make unit-engine` |
-| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 32,333 cycles with 4 cores, 40,800 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
+| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 31,998 cycles with 4 cores, 40,380 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps, 94,180 cells | no negative slack | `make synth-core` |
 | one core, worst path by stage (endpoint group), slack | IF1 +287, IF2 +339, ID +399, ID boundary registers +380, RR +1062, EX1 +208, EX2 +254, load-store unit +403 ps | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires | worst setup slack +208 ps (EX1 of core 2), 633,871 cells of which 97,275 registers and 48 RAM macros, no unit negative. Worst hold slack -19 ps, from the `m_axi_bresp` input into its skid register, with ideal clocks and before any hold fixing | no negative slack | `make synth` |

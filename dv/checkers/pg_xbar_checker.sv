@@ -228,6 +228,9 @@ module pg_xbar_checker #(
             int found;
             found = -1;
             for (int index = 0; index < beat_q[src].size() && found < 0; index++) begin
+              // beats of a request that was already answered were dropped, and a later request
+              // may repeat their payload
+              if (!delivered_of[src].exists(beat_q[src][index].request)) continue;
               if (beat_q[src][index].payload === m_beat[port]) found = index;
               else if (delivered_of[src].exists(beat_q[src][index].request) &&
                        delivered_of[src][beat_q[src][index].request] != 0)

@@ -127,7 +127,11 @@ dv_other_configs := minimal hetero maximal
 dv_ci_first = $(firstword $(foreach config,$(dv_other_configs),$(if $(filter $(1),$(DV_RUNS_$(config))),$(config))))
 dv_ci_extra = $(foreach run,$(sort $(foreach config,$(dv_other_configs),$(DV_RUNS_$(config)))), \
   $(if $(filter $(run),$(DV_RUNS_default)),,$(DV_BUILD)/$(1)/$(call dv_ci_first,$(run))/$(run).result))
-DV_CI_RESULTS := $(filter $(DV_BUILD)/sim/default/%,$(call dv_results,sim)) $(call dv_ci_extra,sim)
+# a few runs of the heterogeneous and maximal builds, so that every build runs in the simulator too
+DV_CI_SPREAD := smoke random1 fault_random1
+DV_CI_RESULTS := $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/maximal/$(run).result) \
+  $(filter $(DV_BUILD)/sim/default/%,$(call dv_results,sim)) $(call dv_ci_extra,sim) \
+  $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/hetero/$(run).result)
 
 test: $(DV_CI_RESULTS)
 	$(call dv_summary,$(DV_CI_RESULTS),simulator)

@@ -143,7 +143,7 @@ The bound checker ``pg_xfer_checker`` asserts that after an abort no new request
 Configurations
 --------------
 
-CI runs the top-level suite at four builds across the tested range.
+CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The coverage target runs the minimal build's share of the suite under Verilator (Coverage below). ``make test-full`` runs every run at every build.
 
 .. list-table::
    :header-rows: 1

@@ -515,6 +515,19 @@ def readout(accumulate, shamt, saturate):
 # pattern with T carried from one pattern to the next, as pg_unit does in test mode
 
 @numba.njit(cache=True)
+def _mac_result(code, fn, shamt, accumulate, product):
+    """The operator's 32-bit result and saturation flag: read-out, accumulator write or product."""
+    if code == MAC_ACCRD:
+        wide = accumulate - (np.int64(1) << 40) if (accumulate >> 39) & 1 else accumulate
+        shifted = wide >> shamt
+        if (fn & 2) and (shifted < -(np.int64(1) << 31) or shifted >= (np.int64(1) << 31)):
+            return (np.int64(0x8000_0000) if shifted < 0 else np.int64(0x7FFF_FFFF)), 1
+        return shifted & MASK32, 0
+    if code == MAC_ACCWR:
+        return np.int64(0), 0
+    return product, 0
+
+
 def _mac_chain(ops, c_locs, c, fault_line, fault_mask, fault_model, netlist, ppi, ppo, code, fn, shamt, a, load,
                t_load, product, base, values):
     """Steps the MAC session; returns the MISR after the base patterns and after all patterns, and writes
@@ -553,19 +566,7 @@ def _mac_chain(ops, c_locs, c, fault_line, fault_mask, fault_model, netlist, ppi
             accumulate = ((addend - extended) if subtract else (addend + extended)) & MASK40
         writes = code[j] == MAC_MAC or code[j] == MAC_MSU or code[j] == MAC_MACZ or code[j] == MAC_ACCWR
         t_after = accumulate if writes else t_in
-        flag = 0
-        if code[j] == MAC_ACCRD:
-            wide = accumulate - (np.int64(1) << 40) if (accumulate >> 39) & 1 else accumulate
-            shifted = wide >> shamt[j]
-            if (fn[j] & 2) and (shifted < -(np.int64(1) << 31) or shifted >= (np.int64(1) << 31)):
-                result = np.int64(0x8000_0000) if shifted < 0 else np.int64(0x7FFF_FFFF)
-                flag = 1
-            else:
-                result = shifted & MASK32
-        elif code[j] == MAC_ACCWR:
-            result = np.int64(0)
-        else:
-            result = product[j]
+        result, flag = _mac_result(code[j], fn[j], shamt[j], accumulate, product[j])
         value = t_after ^ result ^ (np.int64(flag) << 39)
         values[j] = value
         top = (state >> 39) & 1
@@ -672,19 +673,7 @@ def _mac_chain_lanes(ops, c_locs, c, fault_start, fault_lane, fault_model, lanes
                     accumulate |= np.int64(1) << bit
             t_in = t[lane]
             t_after = accumulate if writes else t_in
-            flag = 0
-            if code[j] == MAC_ACCRD:
-                wide = accumulate - (np.int64(1) << 40) if (accumulate >> 39) & 1 else accumulate
-                shifted = wide >> shamt[j]
-                if (fn[j] & 2) and (shifted < -(np.int64(1) << 31) or shifted >= (np.int64(1) << 31)):
-                    result = np.int64(0x8000_0000) if shifted < 0 else np.int64(0x7FFF_FFFF)
-                    flag = 1
-                else:
-                    result = shifted & MASK32
-            elif code[j] == MAC_ACCWR:
-                result = np.int64(0)
-            else:
-                result = products[lane, j]
+            result, flag = _mac_result(code[j], fn[j], shamt[j], accumulate, products[lane, j])
             value = t_after ^ result ^ (np.int64(flag) << 39)
             top = (state[lane] >> 39) & 1
             state[lane] = ((state[lane] << 1) & MASK40) ^ (MISR_TAPS if top else 0) ^ value

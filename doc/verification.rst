@@ -546,7 +546,7 @@ Mutants
 
 The mutant table is ``dv/mutants/mutants.tsv``. Its rows are deliberate test bugs that are only ever applied to a copy of the tree under ``build/mutants``. Each row is a one-line fault of the RTL and gives the unit, whether the line is control or data logic, the file and line, the old and the new text, the one test that must catch it and the outcome of its last run. The test is a single run, a unit testbench run (``unit-lsu-1``) or a top-level run (``test-isa_ctrl-minimal``), and it is the cheapest run found to kill the row, so unit testbenches and the minimal build come first. A row checked by an equivalence proof names ``proof`` instead.
 
-``dv/mutants/units.tsv`` gives each unit its files and its catching tests, cheapest first. Every RTL file belongs to exactly one unit, except the simulation models of the ASAP7 macros, which stand in for the PDK's cells. ``mutants.py draw N`` draws N lines with ``shuf`` and a fixed random source, half of them in control logic, and picks each line's fault from a fixed list of operators. It only adds rows and never reuses an id. ``--units`` limits the draw to named units, ``--files`` to named files, and ``--since REV`` with ``--files`` to the lines of those files that changed since REV, which is how the rows of newly landed logic are drawn. A new row gets its unit's first catching test. ``mutants.py pick ID`` then applies the row once and runs the unit's catching tests (or those given with ``--tests``) in order until one kills it, and keeps that test in the row. The table is committed after every draw and before any of the new rows is run.
+``dv/mutants/units.tsv`` gives each unit its files and its catching tests, cheapest first. Every RTL file belongs to exactly one unit, except the simulation models of the ASAP7 macros, which stand in for the PDK's cells. ``mutants.py draw N`` draws N lines with ``shuf`` and a fixed random source, half of them in control logic, and picks each line's fault from a fixed list of operators. It only adds rows and never reuses an id. ``--units`` limits the draw to named units, ``--files`` to named files, and ``--since REV`` with ``--files`` to the lines of those files that changed since REV, which is how the rows of newly landed logic are drawn. A new row gets its unit's first catching test. ``mutants.py pick ID`` (``make mutants-pick ROWS=...``) then applies the row once and runs the unit's catching tests (or those given with ``--tests``) in order until one kills it, and keeps that test in the row. The table is committed after every draw and before any of the new rows is run.
 
 A row is killed when its test fails for any reason but a build error (the simulator's error pattern in the run's log) or the wall-clock limit of 900 s. The cycle watchdog of a testbench is a kill. A run whose log passes 1 GiB, which a fault that fires an assertion in every cycle can cause, is stopped without a verdict. A kill counts only where the catching test passes on the tree without a mutant, so ``make mutants`` and ``make mutants-ci`` run every catching test there as well.
 
@@ -602,9 +602,9 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
      - 0
    * - selftest
-     - 2
+     - 1
      - 0
-     - 2
+     - 1
      - 0
      - 0
    * - engine
@@ -680,13 +680,13 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
      - 0
    * - all
-     - 69
+     - 68
      - 54
-     - 12
+     - 11
      - 2
      - 1
 
-M01 and M55 are waived, each with its reason in the table. M76 is open and listed in ``dv/known_failures.txt``: it lies in the RAM wrapper's macro branch (``PG_ASAP7_MACROS``), which only synthesis reads, and both the top-level and the load-store unit testbench reach the data TCM array by a backdoor path that the macro branch does not have, so no testbench simulates it. The proofs of M25, M72, M82 and M83 show logic that no observation depends on: the reset of ``ex1_pred_write_reg`` in ``pg_scoreboard.v``, the reset value of the halted flags in the synchronizer of ``pg_debug_tck.v``, the reset of ``access_done_reg`` in ``pg_core.v`` and the first assignment of ``default_ops`` in ``pg_cluster.v``, which the loop overwrites.
+M01 and M55 are waived, each with its reason in the table. M76 is open and listed in ``dv/known_failures.txt``: it lies in the RAM wrapper's macro branch (``PG_ASAP7_MACROS``), which only synthesis reads, and both the top-level and the load-store unit testbench reach the data TCM array by a backdoor path that the macro branch does not have, so no testbench simulates it. The proofs of M25, M72, M82 and M83 show logic that no observation depends on: the reset of ``ex1_pred_write_reg`` in ``pg_scoreboard.v``, the reset value of the halted flags in the synchronizer of ``pg_debug_tck.v``, the reset of ``access_done_reg`` in ``pg_core.v`` and the first assignment of ``default_ops`` in ``pg_cluster.v``, which the loop overwrites. Those lines lie outside the self-test and the front end and are still in the RTL. The proof of M61 showed that the producer mask of the self-test's path-session forward selects could be widened without any observable change, because in a path session only the producer writes on the selected path, so the mask was removed and M61 left the table with its line. The self-test unit runs, ``selftest_operator``, ``dr19_defect_record``, ``selftest_clean`` and ``selftest_mux_path`` pass without it. An equivalence proof of the removal itself, on the same core as M61, did not finish within 3,300 s of PDR.
 
 Measured targets
 ----------------

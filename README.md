@@ -93,7 +93,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | top-level runs passing (directed, review, router, kernel, repair, interrupt, debug and OpenOCD tests, three random and four random-fault seeds, at up to four builds) | 224 of 224 | all | `make test` |
 | unit testbench runs passing | 27 of 27 | all | `make unit` |
 | whole CI run on 8 cores (lint, design read, unit and top-level tests, mutants of the units in CI), fresh clone | 34 minutes | ten minutes | `.ci/run` |
-| mutants (69 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof) | 54 killed, 12 proved equivalent at reduced sizes or with submodules cut out (M03, M23, M24, M25, M27, M60, M61, M62, M72, M77, M82, M83), 2 survived and waived (M01, M55), 1 open and listed as known (M76). Killed, proved, waived and open by unit: frontend 3, 1, 0, 0; exec 5, 1, 1, 0; lsu 7, 0, 0, 0; interconnect 4, 0, 0, 0; boot 12, 3, 1, 0; router 3, 1, 0, 0; selftest 0, 2, 0, 0; engine 3, 0, 0, 0; repair 1, 0, 0, 0; interrupts 3, 0, 0, 0; debug 1, 0, 0, 0; boundary 4, 0, 0, 0; TAP 1, 1, 0, 0; synchronizers 1, 0, 0, 0; FIFO 2, 0, 0, 0; RAM wrapper 0, 1, 0, 1; core registers 2, 0, 0, 0; engine known-answer table 2, 0, 0, 0; top levels 0, 2, 0, 0. `make -j2 mutants-ci` on a fresh build folder took 5 min 43 s and 616 s of CPU (user and system), with the 21 catching tests run without a mutant, on a shared 8-core machine | every row killed or proved, at most two waived | `make mutants-ci` |
+| mutants (68 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof) | 54 killed, 11 proved equivalent at reduced sizes or with submodules cut out (M03, M23, M24, M25, M27, M60, M62, M72, M77, M82, M83), 2 survived and waived (M01, M55), 1 open and listed as known (M76). M61 left the table when the proof of its row led to the removal of its line. Killed, proved, waived and open by unit: frontend 3, 1, 0, 0; exec 5, 1, 1, 0; lsu 7, 0, 0, 0; interconnect 4, 0, 0, 0; boot 12, 3, 1, 0; router 3, 1, 0, 0; selftest 0, 1, 0, 0; engine 3, 0, 0, 0; repair 1, 0, 0, 0; interrupts 3, 0, 0, 0; debug 1, 0, 0, 0; boundary 4, 0, 0, 0; TAP 1, 1, 0, 0; synchronizers 1, 0, 0, 0; FIFO 2, 0, 0, 0; RAM wrapper 0, 1, 0, 1; core registers 2, 0, 0, 0; engine known-answer table 2, 0, 0, 0; top levels 0, 2, 0, 0. `make -j2 mutants-ci` on a fresh build folder took 7 min 9 s and 614 s of CPU (user and system), with the 21 catching tests run without a mutant and every recorded proof taken over, on a shared 8-core machine | every row killed or proved, at most two waived | `make mutants-ci` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,396 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,665 cycles | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns | 12,877 of 14,070 (91.5%): ALU 90.7%, shifter 83.8%, MAC 95.8%. 932 faults sit on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output, so no pattern set can pass 92.8% on these netlists | 98% | `make diagnosis` |
@@ -126,7 +126,7 @@ Both misses come from bundles that no permutation can place, whatever the placem
 |---|---|
 | self-test localization | `make diagnosis` localizes 91.5% of the collapsed stuck-at faults of the synthesized unit operators, against the target of 98%, after a second pattern set that applies every operand form and walk patterns. 932 faults on cell inputs that synthesis tied to another input of the same gate and 77 on gates that reach no output cap any pattern set at 92.8% on these netlists, so the target needs a synthesis of the operators that does not tie inputs |
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) and the FFT 180 cycles (+20.8%, shifter of unit 0 or 2), against the 15% target (`make perf`). Their marked bundles have no legal permutation (above), so no rebinding that keeps every bundle a permutation of its input can meet the target in these cases |
-| mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. It is listed in `dv/known_failures.txt`. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show lines that no observation depends on and that are still in the RTL: the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, the reset value of the halted flags in the TAP side's synchronizer (`pg_debug_tck.v`), the reset of `access_done_reg` in `pg_core.v`, and the first assignment in `default_ops` of `pg_cluster.v`, which the loop overwrites |
+| mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. It is listed in `dv/known_failures.txt`. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show lines that no observation depends on and that are still in the RTL: the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, the reset value of the halted flags in the TAP side's synchronizer (`pg_debug_tck.v`), the reset of `access_done_reg` in `pg_core.v`, and the first assignment in `default_ops` of `pg_cluster.v`, which the loop overwrites. The producer mask of the self-test's path-session forward selects (M61) was removed after the proof of M61 showed that only the producer's own write can hit them, and the self-test unit and top-level runs pass without it, but the equivalence proof of the removal itself did not finish within 3,300 s of PDR |
 | CI time | a CI run on a fresh clone takes 34 minutes on 8 cores against the aim of ten, after the interrupt, debug and OpenOCD tests were added (224 top-level runs, 27 unit runs, 50 mutant rows). Every top-level run loads the compiled model of its configuration, each mutant row compiles its tree once and shares make's job slots, and the longest runs start first. The boots and long programs of the maximal build and the mutant rows that run whole tests remain the longest parts |
 | transfers of a stopped core or a replaced master | a transfer stopped at the barrier, or one of a master that lost its role, is not aborted, so its writes to data TCM below 0xFF00 can still land |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

@@ -23,7 +23,7 @@ ASAP7_TIED_CELLS := AO32x1_ASAP7* AO32x2_ASAP7* AO33x2_ASAP7* AO221x1_ASAP7* AO2
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* $(ASAP7_TIED_CELLS)
 
 # every netlist is checked for cells with two inputs on one net and cells whose outputs nothing reads
-NETLIST_CHECK = python3 tools/netlist_check.py --liberty $(ASAP7_SLOW_LIBS) --netlist $(1) --report $(2) \
+NETLIST_CHECK = python3 syn/netlist_check.py --liberty $(ASAP7_SLOW_LIBS) --netlist $(1) --report $(2) \
   || { rm -f $(1); exit 1; }
 
 .PRECIOUS: $(BUILD)/syn/%.v
@@ -34,7 +34,7 @@ SYNTH_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
 SYNTH_FILES_pg_engine := rtl/cluster/pg_engine.f
 SYNTH_PARAMS_pg_engine := -G NUM_UNITS=$(or $(ENGINE_UNITS),6)
 
-$(BUILD)/syn/%.v: $(RTL_F) syn/pg_core.sdc $(wildcard rtl/*/*.v) tools/synth.mk tools/netlist_check.py
+$(BUILD)/syn/%.v: $(RTL_F) syn/pg_core.sdc $(wildcard rtl/*/*.v) tools/synth.mk syn/netlist_check.py
 	@mkdir -p $(BUILD)/syn
 	gatesyn --top $* $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) \
 	  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') \
@@ -52,7 +52,7 @@ $(BUILD)/syn/%_timing.txt: $(BUILD)/syn/%.v syn/timing.tcl syn/core_stages.tcl
 # whole cluster at the default build and mix, timed per unit
 SYNTH_PARAMS_pg_cluster := $(foreach p,$(PARAMS_default),-G $(p))
 
-$(BUILD)/syn/pg_cluster.v: $(RTL_F) syn/pg_cluster.sdc $(wildcard rtl/*/*.v) tools/synth.mk tools/netlist_check.py
+$(BUILD)/syn/pg_cluster.v: $(RTL_F) syn/pg_cluster.sdc $(wildcard rtl/*/*.v) tools/synth.mk syn/netlist_check.py
 	@mkdir -p $(BUILD)/syn
 	gatesyn --top pg_cluster $(foreach l,$(ASAP7_SLOW_LIBS),--lib $(l)) \
 	  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') \

@@ -97,10 +97,10 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| CI's top-level runs in the simulator, fresh clone | @@CI_TOP@@ | all | `make test` |
+| CI's top-level runs in the simulator, fresh clone | 99 runs: 98 pass, and `xfer_abort_master` fails as a listed known failure | all | `make test` |
 | unit testbench runs | 29 of 29 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone | @@CI8@@ on eight cores (final run, `taskset` to the machine's eight cores). On two cores (`taskset -c 0,1`, `nproc` 2) an earlier state of this tree, without the six runs of the heterogeneous and maximal builds and with four stale mutant rows, ran 64 minutes (124 minutes of CPU time) until its mutant step failed on those rows, with every test, coverage run and proof done | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
-| line and branch coverage of `rtl/` under Verilator, merged over the runs of the minimal build (21 top-level runs) and 9 unit testbench runs, 31 points excluded with their reasons | @@COV@@ | 90% each, every cover point | `make coverage` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone | 32 minutes 35 seconds (199 minutes of CPU time) on eight cores (final run, `taskset` to the machine's eight cores). On two cores (`taskset -c 0,1`, `nproc` 2) an earlier state of this tree, without the six runs of the heterogeneous and maximal builds and with four stale mutant rows, ran 64 minutes (124 minutes of CPU time) until its mutant step failed on those rows, with every test, coverage run and proof done | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
+| line and branch coverage of `rtl/` under Verilator, merged over the runs of the minimal build (21 top-level runs) and 9 unit testbench runs, 31 points excluded with their reasons | lines 96.7% (1,177 of 1,217), branches 95.5% (1,579 of 1,654); 103 of 114 cover points reached, the other 11 listed in `dv/known_failures.txt` with their reasons | 90% each, every cover point | `make coverage` |
 | mutants (75 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`) | 60 killed, 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55), 1 open and listed (M76) | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units in 9 of 9 proofs | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
@@ -148,9 +148,9 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | item | reason |
 |---|---|
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) against the 15% target (`make perf`, which fails on these five rows). No rebinding that keeps every bundle a permutation of its input can do better (above), and the kernel is not rewritten for a fault case |
-| CI time | the two-core figure comes from an earlier state of the tree (above), not from the final one, and the ten-minute and half-hour aims are missed. Coverage builds under Verilator (about 25 minutes of CPU time) and the default build's top-level runs are the largest parts |
+| CI time | the two-core figure comes from an earlier state of the tree (above), not from the final one. The eight-core run of the final tree ended at the coverage summary on two exclusion lines that the self-test and coordinator changes had moved, fixed after it, with every test, coverage run, proof and mutant row already done. The ten-minute and half-hour aims are missed. Coverage builds under Verilator (about 25 minutes of CPU time) and the default build's top-level runs are the largest parts |
 | coverage at four builds | the verilation of the top-level testbench at the default build did not finish within 29 minutes of CPU time (62 minutes wall, 2.3 GB), while the design with its checkers alone verilates in 44 s, so `make coverage` in CI merges the minimal build and the unit testbenches only, and the default, heterogeneous and maximal builds have no coverage run. The per-bit forces of the fault plant, which grow with cores and units squared, are the suspected cause and have not been confirmed. `make test-verilator` still builds at Verilator's -Os |
-| cover points not reached | three of 100 cover points, listed in `dv/known_failures.txt`: the router's forwarding wait in delay-only mode (its test runs at builds that coverage does not build, in the other mode), an unrepairable operation in delay-only mode (no coverage run presents one), and a full route FIFO at a crossbar target, which the crossbar unit run reaches with some random initial states and not with others |
+| cover points not reached | 11 of 114 cover points, listed in `dv/known_failures.txt`: the router's forwarding wait and an unrepairable operation in delay-only mode, a full route FIFO at a crossbar target (reached with some random initial states only), a delayed MFSR of CYCLE, three engine outcomes at the top level, and the transfer controller's abort and error events. Their tests run in the simulator, where no coverage is counted, or at builds that the coverage target does not build |
 | watchdog and accepted reads | a repair master whose read has been accepted and waits 20,000 cycles for its data is not revoked at a WATCHDOG_LIMIT of 3,000 (`xfer_abort_master`), while the specification counts as progress only a request that waits at the AXI4 manager under backpressure. The cause in the watchdog has not been analysed, and the architecture's wider reading (AXI waits count as progress) must be settled in the specification |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers holds boot before the global phase or the next election. AXI4 requires an answer to every request, and no time limit covers this wait |
 | host rights per port | the host's rights of a transfer or rebinding that the host started belong to the core's repair port while the run lasts, so a self-test or engine run of the same core at that time shares them. The firewall takes the rights per port and not per request |

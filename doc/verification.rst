@@ -990,4 +990,4 @@ Measured targets
      - met: 31,998 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,380 at maximal (eight cores), with the top-off patterns in every core's self-test
    * - 90% line and branch coverage
      - ``make coverage`` (minimal build and unit runs)
-     - met for the merged figures: lines 96.7% (1,109 of 1,147), branches 95.5% (1,547 of 1,620), 31 points excluded. Three of 100 cover points are not reached, and the default, heterogeneous and maximal builds have not been measured
+     - met for the merged figures of the last CI run: lines 96.7% (1,177 of 1,217), branches 95.5% (1,579 of 1,654), 31 points excluded. 103 of 114 cover points are reached and the other 11 are listed in ``dv/known_failures.txt``. The default, heterogeneous and maximal builds have not been measured

@@ -27,6 +27,8 @@ $(BUILD)/%/syn/pg_cluster.v: pnr-force
 #
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
+# The flow's KLayout check is a phony target that the GDS merge depends on, so
+# it is marked old as well, or every call would merge the GDS again.
 define pnr_block
 $(call pnr_results,$(1))/1_2_yosys.v: $(call pnr_syn,$(1))/$(1).v syn/$(1).sdc
 	rm -rf $(call pnr_work,$(1))
@@ -44,7 +46,7 @@ pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	  PRE_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_wiring.tcl \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.v \
-	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc \
+	  -o $(CURDIR)/$(call pnr_results,$(1))/1_2_yosys.sdc -o check-klayout \
 	  $(PNR_STAGE) > $(CURDIR)/$(call pnr_work,$(1))/flow.log 2>&1 \
 	  || { tail -30 $(CURDIR)/$(call pnr_work,$(1))/flow.log; exit 1; }
 endef

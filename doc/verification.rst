@@ -481,7 +481,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - TCK rate
      - the 14 runs pass at default
 
-Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). The stuck-at localization with kyupy on the synthesized unit netlist (DR-12) and the layout flow (DR-22) have not been run.
+Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). ``make diagnosis`` measures the stuck-at localization with kyupy on the synthesized unit netlists (DR-12), and ``make pnr`` lays out one core whole and the cluster at the minimal build (DR-22).
 
 Cover points
 ------------

@@ -112,22 +112,22 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns (only exactly that operator's fault-map bit set counts) | 14,231 of 14,283 (99.64%): ALU 99.62%, shifter 99.55%, MAC 99.68%, 117 of them by the top-off patterns. The 52 missed are proved by SAT to show under no legal encoding, and the netlists have no tied cell input and no gate without an output | 98% | `make diagnosis` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 31,998 cycles with 4 cores, 40,380 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,701 at six, 6,655 at eight) | under 16,000 at six units | `make unit-engine` |
-| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +195 ps, 114,439 cells, area 51,911 um2 (with the flow's list alone: +163 ps, 93,216 cells, 50,371 um2) | no negative slack | `make synth-core` |
+| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +326.6 ps (EX1 execute, every other stage +346 ps or more), 114,927 cells, area 51,934 um2 | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +246 ps, 749,408 cells, none with two inputs on one net; self-test units +1,060 ps | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The synthesis figures were measured before the split MFSR capture (one 32-bit register in decode) and the transfer abort landed. They are timed with ideal clocks and no wires. The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and 20 ns for TCK. They were made with the flow's cell list, before the tied-input cells were kept out of mapping and before the constraints took the 10 ns TCK of the specification, and have not been made again since (known issues). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth-core` were measured on the RTL of revision 1c98c32. Those of `make synth` and `make synth-engine` were measured before the split MFSR capture (one 32-bit register in decode) and the transfer abort landed. All are timed with ideal clocks and no wires. The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk. The core's row was measured on the RTL of revision 1c98c32 with the synthesis recipe above, and its layout took 14 minutes on two threads (`make pnr-pg_core PNR_JOBS=2`). The cluster's row was made at 20 ns for TCK with the flow's cell list, before the tied-input cells were kept out of mapping and before the constraints took the 10 ns TCK of the specification, and has not been made again since (known issues). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
-| one core, default build | 133,891 cells, 12 macros, 54,837 um2, 48.6% | 136,141 of 136,141, 0 | +84.5 ps, +30.1 ps (0, 0) | +784.6 ps, +7.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| one core, default build | 155,801 cells, 12 macros, 56,358 um2, 48.5% | 158,157 of 158,157, 0 | +159.6 ps, +37.5 ps (0, 0) | +748.9 ps, +15.9 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 | cluster at the minimal build (1 core, 2 units, 32 registers) | 145,687 cells, 12 macros, 56,640 um2, 49.2% | 146,279 of 146,279, 0 | +368.6 ps, +40.2 ps (0, 0) | +1,121.1 ps, +16.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
 | check | result | target | make target |
 |---|---|---|---|
 | synthesized default cluster (netlist of `make synth` with the flow's cell list, 627,507 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 553 checks, 17,651 cycles | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks | pass | `make gate-reset` |
-| equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 106 s on 4 threads, guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
+| equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 268 s on 2 threads (366 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster with its RTL, the RAM macros compared at their pins | equivalent in 222 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
@@ -157,6 +157,6 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | review of the abort and the rights change | the transfer abort and the firewall's host rights changed the specification without a separate review round by reviewers who had no part in them |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
-| layout | the whole default cluster (627,507 cells with the flow's cell list, 48 RAM macros) was not laid out: after 10 minutes on 4 threads it was in global placement, which projects well past an hour, so `make pnr` lays out the cluster at the minimal build. Its timing is known from synthesis only. The layouts, the gate-level runs and the equivalence proofs above were made before the tied-input cells were kept out of mapping (about 21% more cells in a core) and before the constraints took the 10 ns TCK, and have not been made again. The flow now gets the same cell list as synthesis (`DONT_USE_CELLS`) |
-| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically, and the core's layout carries about 18,000 hold buffers |
+| layout | the whole default cluster (627,507 cells with the flow's cell list, 48 RAM macros) was not laid out: after 10 minutes on 4 threads it was in global placement, which projects well past an hour, so `make pnr` lays out the cluster at the minimal build. Its timing is known from synthesis only. The cluster's layout and equivalence proof and the gate-level runs above were made before the tied-input cells were kept out of mapping (about 21% more cells in a core) and before the constraints took the 10 ns TCK, and have not been made again. The flow now gets the same cell list as synthesis (`DONT_USE_CELLS`) |
+| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically, and the core's layout carries 30,024 hold buffers (26,888 inserted after the clock tree and 3,136 after global routing) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

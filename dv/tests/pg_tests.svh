@@ -46,6 +46,7 @@
   `include "test_firewall_walk.svh"
   `include "test_mfsr_cycle.svh"
   `include "test_reset_domains.svh"
+  `include "test_change_review.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -145,6 +146,11 @@
   `PG_TEST(firewall_walk)
   `PG_TEST(mfsr_cycle_split)
   `PG_TEST(reset_domains)
+  `PG_TEST(cr_abort_write_burst)
+  `PG_TEST(cr_abort_last_descriptor)
+  `PG_TEST(cr_host_chain_rights)
+  `PG_TEST(cr_watchdog_read_wait)
+  `PG_TEST(cr_mfsr_double_split)
 `endif
 
   task automatic run_test(string name);

@@ -97,8 +97,9 @@
   endfunction
 
   // boot through the host with REPAIR_CFG; without self-test the host writes the expected map
+  // with chain_descriptor set, core 0's transfer controller starts that chain just before boot
   task automatic repair_boot(bit [31:0] repair_cfg, input bit [31:0] barrier_limit = 0,
-                             input bit [31:0] watchdog_limit = 0);
+                             input bit [31:0] watchdog_limit = 0, input bit [31:0] chain_descriptor = 0);
     for (int core = 0; core < NUM_CORES; core++) begin
       model.repair_fmap_op[core] = expect_fmap_op[core];
       model.repair_fmap_mux[core] = expect_fmap_mux[core];
@@ -120,6 +121,10 @@
           reg_write(repair_reg(core, `PG_REP_FMAP_PATH + 4 * consumer), expect_fmap_path[core][consumer]);
       end
     reg_write(`PG_REG_BOOT_TABLE, TABLE_ADDR);
+    if (chain_descriptor != 0) begin
+      reg_write(xfer_reg(0, `PG_XFER_DESC), chain_descriptor);
+      reg_write(xfer_reg(0, `PG_XFER_CTRL), 32'h1);
+    end
     reg_write(`PG_REG_CTRL, 32'h2);
     model.boot_from_table_with_repair(TABLE_ADDR, repair_cfg[0]);
     note($sformatf("model: %s", model.plan_summary()));

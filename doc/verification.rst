@@ -476,6 +476,26 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - every register of the map in the interface tables (UNIT_OPS, TASK, REMAP, TASK_STATE, CORE, XFER and REPAIR blocks of every built core, IRQ_ROUTE, IRQ_PENDING and five unused offsets) read and written back from the host with no boot and the cores halted, during a boot and while the cores run, from the debug module with the cores halted and while they run, from core 0's repair port in transfers that the host starts (one 16-byte beat each, with the host's rights), and from core 0's load-store port (every load taken, every store refused). Each outcome, FW_ADDR, FW_INFO, IRQ_STATUS bit 6 and the transfer STATUS against the access-rights table as written into the test. Also transfers from the repair port into core 0's program TCM and another core's data TCM and defect record. A repair port with privilege of its own and the master are not walked, because the testbench cannot drive them outside the boot steps
      - access rights
      - known failure at default and minimal: the transfers started by the host are refused (DECERR) on every register beat with a writable register, on core 0's program TCM and on the defect record, and taken on RO beats and the data TCM line. The host, debug module and load-store port walks pass
+   * - ``cr_abort_write_burst``
+     - the host starts a 16 KB chain from external memory to external memory on core 0's transfer controller just before boot, with the write data channel ready in 1% of cycles, so core 0's load waits behind it and the barrier (BARRIER_LIMIT 20,000) stops core 0 inside a write burst. During the drain XFER_0 shows BUSY alone and the host's writes of XFER_0 DESC and CTRL are refused (DECERR, FW_INFO initiator 16, two refusals, FW_ADDR of the CTRL write). Core 0's repair port then writes a prefix of whole strobed beats followed by beats with no strobe to the end of its issued bursts, every burst is answered before ABORTED shows, the target holds the prefix and its old words behind it, XFER_0 shows ABORTED alone with ERR_ADDR zero, neither transfer event nor IRQ_STATUS bit 5 is raised, and the release matches the model. A second round asserts ``rst_n`` during the drain, reads XFER_0 STATUS in the first cycle after release, and boots again against the model
+     - CR-3, CR-5
+     - passes at default and minimal, the chain cut after 205 and 204 beats. Core 0's GUARD_PASS is not checked (CR-3)
+   * - ``cr_abort_last_descriptor``
+     - the host's chain moves 256 bytes and then reads its last descriptor, which answers 40,000 cycles late, past the barrier. The read is owed at the barrier, XFER_0 shows BUSY alone and COORD PHASE 2 2,000 cycles later, ABORTED comes only after the read was answered, the last descriptor's move writes nothing, the first move's words are in place, and no transfer event is raised. The guard's read-back waits behind the owed read, so core 0 is expected without GUARD_PASS. A second round asserts ``rst_n`` while the read is owed
+     - CR-3, CR-5
+     - passes at default and minimal
+   * - ``cr_host_chain_rights``
+     - the host's chain on core 0 copies 4 KB under 25% write readiness and then reads a last descriptor that answers 30,000 cycles late, whose 16-byte move targets core 0's FMAP words, while boot runs self-test and guard on core 0. The self-test ends while the descriptor read is owed. The chain's FMAP write is refused with the host's rights (one refusal, initiator 8, FW_ADDR at FMAP_OP), its error event is raised, the fault map and defect record are the self-test's, and the release, the first move's AXI writes and every result match the model
+     - CR-2, CR-4
+     - known failure at default and minimal (CR-2)
+   * - ``cr_watchdog_read_wait``
+     - the setup of ``xfer_abort_master`` with WATCHDOG_LIMIT 3,000, checking that the second election comes within WATCHDOG_LIMIT plus 2,000 cycles of the master's slow read being accepted and before its data returns 20,000 cycles later, then the release and every result against the model. It needs four cores, so it runs at default only
+     - CR-1
+     - known failure at default: no second election before the data returns
+   * - ``cr_mfsr_double_split``
+     - every ALU but that of the last unit, a load-store unit, planted and marked faulty. One bundle holds a load on the last unit and MFSR of CYCLE in slot 0 (and slot 1 where the build has more than two units). The load issues first, the multi-cycle rule blocks every delayed MFSR in the second cycle, and each later cycle issues one MFSR, so FALLBACK_CYCLES is 2 at two units and 3 at six. Each MFSR returns the count before the bundle's first issue cycle and CYCLES equals the cycle-count rule, in both router modes
+     - MFSR of a split bundle
+     - passes at default and minimal
    * - ``debug_halt_step``, ``jtag_reset_debug_access``, ``debug_rst_n``, ``core_debug``, ``debug_bringup``, ``host_halt_start``, ``jtag``, each with ``_fasttck`` and ``_slowtck``
      - the same tests with the probe's TCK period fixed at 10 ns (four ``clk`` periods) and at 100 ns, which the run name selects (``+TCK_PERIOD_NS`` fixes any other period). ``debug_halt_step`` scales the memory latency that keeps its boot running with the TCK period, and the slow runs scale the cycle watchdog by ten
      - TCK rate

@@ -130,7 +130,7 @@
     repair_compare();
   endtask
 
-  // CR-1: the barrier falls into a write burst of the host's chain into external memory while
+  // CR-3, CR-5: the barrier falls into a write burst of the host's chain into external memory while
   // the write data channel is ready for 1% of cycles. The open burst is finished with byte
   // strobes clear, every burst is answered before ABORTED shows, and the host's XFER writes
   // during the drain are refused. Round 1 asserts rst_n during the drain instead
@@ -212,7 +212,7 @@
       cr_check_no_events("host's chain stopped at the barrier");
 
       // how the guard's accesses share core 0's repair port with the running chain is not
-      // specified, so whether the guard passed before the barrier is not checked (CR-7)
+      // specified, so whether the guard passed before the barrier is not checked (CR-3)
       begin
         bit [31:0] defect;
         reg_read(repair_reg(0, `PG_REP_DEFECT), defect);
@@ -223,7 +223,7 @@
     end
   endtask
 
-  // CR-2: the barrier falls while the host chain's last descriptor is being read, and that read
+  // CR-3, CR-5: the barrier falls while the host chain's last descriptor is being read, and that read
   // answers 40,000 cycles late. Nothing of the last descriptor's move may be written, and the
   // next phase waits for the read. Round 1 asserts rst_n while the read is owed
   task automatic test_cr_abort_last_descriptor();
@@ -292,7 +292,7 @@
     end
   endtask
 
-  // CR-3: the host's chain runs on core 0's repair port through self-test, guard and key, and its
+  // CR-2, CR-4: the host's chain runs on core 0's repair port through self-test, guard and key, and its
   // last descriptor writes core 0's FMAP words while boot runs. The chain's own requests have the
   // host's rights, so that write is refused. Self-test, guard and key have the local phase's
   // rights, so the fault map, DIAG_DONE and GUARD_PASS come out as the model plans
@@ -353,7 +353,7 @@
     repair_compare();
   endtask
 
-  // CR-4: the master's read of the spare's data image is accepted and its data held back 20,000
+  // CR-1: the master's read of the spare's data image is accepted and its data held back 20,000
   // cycles with WATCHDOG_LIMIT 3,000. Waiting for read data is not progress, so the master must
   // lose its role within WATCHDOG_LIMIT of its last beat, long before the data returns
   task automatic test_cr_watchdog_read_wait();
@@ -416,7 +416,7 @@
     repair_compare();
   endtask
 
-  // CR-5: MFSR of CYCLE in a bundle that a split delays twice or more. Only the last unit, a
+  // MFSR of CYCLE in a bundle that a split delays twice or more. Only the last unit, a
   // load-store unit, keeps a healthy ALU, and it loads in the bundle's first issue cycle, so the
   // multi-cycle rule blocks every delayed MFSR in the second. Each later cycle then issues one
   // MFSR. Every MFSR returns the count before the first issue cycle, which the cycle-count rule

@@ -151,10 +151,10 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | CI time | the two-core figure comes from an earlier state of the tree (above), not from the final one. The eight-core run of the final tree ended at the coverage summary on two exclusion lines that the self-test and coordinator changes had moved, fixed after it, with every test, coverage run, proof and mutant row already done. The ten-minute and half-hour aims are missed. Coverage builds under Verilator (about 25 minutes of CPU time) and the default build's top-level runs are the largest parts |
 | coverage at four builds | the verilation of the top-level testbench at the default build did not finish within 29 minutes of CPU time (62 minutes wall, 2.3 GB), while the design with its checkers alone verilates in 44 s, so `make coverage` in CI merges the minimal build and the unit testbenches only, and the default, heterogeneous and maximal builds have no coverage run. The per-bit forces of the fault plant, which grow with cores and units squared, are the suspected cause and have not been confirmed. `make test-verilator` still builds at Verilator's -Os |
 | cover points not reached | 11 of 114 cover points, listed in `dv/known_failures.txt`: the router's forwarding wait and an unrepairable operation in delay-only mode, a full route FIFO at a crossbar target (reached with some random initial states only), a delayed MFSR of CYCLE, three engine outcomes at the top level, and the transfer controller's abort and error events. Their tests run in the simulator, where no coverage is counted, or at builds that the coverage target does not build |
-| watchdog and accepted reads | a repair master whose read has been accepted and waits 20,000 cycles for its data is not revoked at a WATCHDOG_LIMIT of 3,000 (`xfer_abort_master`), while the specification counts as progress only a request that waits at the AXI4 manager under backpressure. The cause in the watchdog has not been analysed, and the architecture's wider reading (AXI waits count as progress) must be settled in the specification |
+| watchdog and accepted reads | a repair master whose read has been accepted and waits 20,000 cycles for its data is not revoked at a WATCHDOG_LIMIT of 3,000 (`xfer_abort_master`, `cr_watchdog_read_wait`, CR-1 of the design review), while the specification counts as progress only a request that waits at the AXI4 manager under backpressure. The cause in the watchdog has not been analysed, and the architecture's wider reading (AXI waits count as progress) must be settled in the specification |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers holds boot before the global phase or the next election. AXI4 requires an answer to every request, and no time limit covers this wait |
-| host rights per port | the host's rights of a transfer or rebinding that the host started belong to the core's repair port while the run lasts, so a self-test or engine run of the same core at that time shares them. The firewall takes the rights per port and not per request |
-| review of the abort and the rights change | the transfer abort and the firewall's host rights changed the specification without a separate review round by reviewers who had no part in them |
+| host rights per port | the host's rights of a transfer or rebinding that the host started belong to the core's repair port while the run lasts, so a self-test or engine run of the same core at that time shares them. The firewall takes the rights per port and not per request. `cr_host_chain_rights` fails at default and minimal on it (CR-2): a healthy core's self-test writes are refused, and at minimal the host chain's own fault-map write during boot is accepted |
+| host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and load wait behind it and a long chain gets a healthy core stopped at the barrier (CR-3). Whether a host chain's error fails its core (CR-4) is not settled in the specification, and an aborted chain raises no interrupt (CR-5) |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
 | layout | the whole default cluster (627,507 cells with the flow's cell list, 48 RAM macros) was not laid out: after 10 minutes on 4 threads it was in global placement, which projects well past an hour, so `make pnr` lays out the cluster at the minimal build. Its timing is known from synthesis only. The layouts, the gate-level runs and the equivalence proofs above were made before the tied-input cells were kept out of mapping (about 21% more cells in a core) and before the constraints took the 10 ns TCK, and have not been made again. The flow now gets the same cell list as synthesis (`DONT_USE_CELLS`) |

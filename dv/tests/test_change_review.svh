@@ -59,18 +59,26 @@
     while (pg_tb_pkg::cycle < repair_boot_start + CR_BARRIER + 300) @(posedge clk);
   endtask
 
-  // polls XFER_0 STATUS until the abort is complete; every write of core 0's repair port must be
-  // answered by then
+  // polls XFER_0 STATUS until the abort is complete. Every write of core 0's repair port must be
+  // answered by then, and the abort must show within 34 cycles of the last owed response, so no
+  // poll started later than that may still see it running
   task automatic cr_wait_aborted(string what, output bit ok);
     bit [31:0] status;
     longint unsigned start;
+    longint unsigned poll;
+    longint unsigned last_running;
+    longint unsigned last_owed;
     int delay;
     delay = u_host.max_delay;
     u_host.max_delay = 0;
     start = pg_tb_pkg::cycle;
     status = '0;
-    while (!status[`PG_XFER_STATUS_ABORTED] && pg_tb_pkg::cycle - start < 200000)
+    last_running = 0;
+    while (!status[`PG_XFER_STATUS_ABORTED] && pg_tb_pkg::cycle - start < 200000) begin
+      poll = pg_tb_pkg::cycle;
       reg_read(xfer_reg(0, `PG_XFER_STATUS), status);
+      if (!status[`PG_XFER_STATUS_ABORTED]) last_running = poll;
+    end
     u_host.max_delay = delay;
     ok = status[`PG_XFER_STATUS_ABORTED];
     check(ok, $sformatf("%s: XFER_0 STATUS 0x%02h, the abort never completed", what, status));
@@ -80,6 +88,13 @@
     check(cr_responses == cr_bursts.size(),
           $sformatf("%s: abort complete with %0d of %0d write bursts answered", what, cr_responses,
                     cr_bursts.size()));
+    last_owed = cr_last_response;
+    if (u_mem.slow_id == 5'd8 && u_mem.slow_answered > last_owed) last_owed = u_mem.slow_answered;
+    note($sformatf("%s: last owed response at cycle %0d, STATUS still running at the poll of cycle %0d", what,
+                   last_owed, last_running));
+    check(last_running <= last_owed + 34,
+          $sformatf("%s: STATUS polled at cycle %0d shows no ABORTED, %0d cycles after the last owed response", what,
+                    last_running, last_running - last_owed));
   endtask
 
   // host writes to XFER_0 while boot runs are refused and logged, and change nothing

@@ -484,6 +484,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the host's chain moves 256 bytes and then reads its last descriptor, which answers 40,000 cycles late, past the barrier. The read is owed at the barrier, XFER_0 shows BUSY alone and COORD PHASE 2 2,000 cycles later, ABORTED comes only after the read was answered, the last descriptor's move writes nothing, the first move's words are in place, and no transfer event is raised. The guard's read-back waits behind the owed read, so core 0 is expected without GUARD_PASS. A second round asserts ``rst_n`` while the read is owed
      - CR-3, CR-5
      - passes at default and minimal
+   * - ``cr_abort_idle``
+     - the host's chain moves 256 bytes and ends with DONE early in boot, and core 0's self-test is held until the barrier (BARRIER_LIMIT 40,000) stops it, so the abort meets an idle controller. XFER_0 STATUS keeps DONE alone, the chain's done event is pending and its error event is not, and the release, the chain's AXI writes and every result match the model
+     - transfer abort
+     - passes at default and minimal
    * - ``cr_host_chain_rights``
      - the host's chain on core 0 copies 4 KB under 25% write readiness and then reads a last descriptor that answers 30,000 cycles late, whose 16-byte move targets core 0's FMAP words, while boot runs self-test and guard on core 0. The self-test ends while the descriptor read is owed. The chain's FMAP write is refused with the host's rights (one refusal, initiator 8, FW_ADDR at FMAP_OP), its error event is raised, the fault map and defect record are the self-test's, and the release, the first move's AXI writes and every result match the model
      - CR-2, CR-4

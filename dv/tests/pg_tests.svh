@@ -148,6 +148,7 @@
   `PG_TEST(reset_domains)
   `PG_TEST(cr_abort_write_burst)
   `PG_TEST(cr_abort_last_descriptor)
+  `PG_TEST(cr_abort_idle)
   `PG_TEST(cr_host_chain_rights)
   `PG_TEST(cr_watchdog_read_wait)
   `PG_TEST(cr_mfsr_double_split)

@@ -368,6 +368,40 @@
     repair_compare();
   endtask
 
+  // the host's chain ends with DONE early in boot, and core 0's self-test is held until the
+  // barrier stops it. The abort then meets an idle controller, which changes nothing in STATUS
+  task automatic test_cr_abort_idle();
+    bit ok;
+    bit [31:0] value;
+    repair_setup();
+    repair_tasks(cr_tasks(), '0);
+    cr_fill(CR_SOURCE, 64, 32'hA800_0000);
+    cr_descriptor(CR_CHAIN, CR_SOURCE, CR_TARGET, 256, 32'h0);
+    for (int beat = 0; beat < 16; beat++) begin
+      axi_write_t expected;
+      expected.addr = CR_TARGET + 32'(16 * beat);
+      expected.strb = 16'hFFFF;
+      for (int word = 0; word < 4; word++) begin
+        expected.data[32*word+:32] = 32'hA800_0000 + 32'(4 * beat + word);
+        model.ext_write32(expected.addr + 32'(4 * word), expected.data[32*word+:32]);
+      end
+      model.axi_writes[8].push_back(expected);
+    end
+    hold_selftest(0);
+    repair_boot(CFG_SELFTEST | CFG_REBIND, 32'd40000, 32'h0, CR_CHAIN);
+    repair_wait_done(ok);
+    release_selftest();
+    if (!ok) return;
+    reg_read(xfer_reg(0, `PG_XFER_STATUS), value);
+    check(value == 32'h2, $sformatf("XFER_0 STATUS 0x%02h after an abort of the idle controller, expected DONE alone",
+                                    value));
+    reg_read(`PG_REG_IRQ_PENDING, value);
+    check(value[`PG_IRQ_SRC_XFER_DONE] && !value[`PG_IRQ_SRC_XFER_ERROR],
+          $sformatf("IRQ_PENDING 0x%08h, expected the done event of the host's chain alone", value));
+    repair_check_release();
+    repair_compare();
+  endtask
+
   // CR-1: the master's read of the spare's data image is accepted and its data held back 20,000
   // cycles with WATCHDOG_LIMIT 3,000. Waiting for read data is not progress, so the master must
   // lose its role within WATCHDOG_LIMIT of its last beat, long before the data returns

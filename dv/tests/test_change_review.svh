@@ -1,7 +1,7 @@
-  // Review cases of the transfer abort, the repair port's rights and the MFSR of CYCLE. A chain
-  // that the host starts on core 0's transfer controller before boot keeps that controller busy,
-  // so core 0's own load waits behind it and the barrier stops core 0 with the chain still
-  // running. Expected values come from the interface and repair chapters and from the model.
+  // Review cases of the transfer abort, the repair port's rights and the MFSR of CYCLE. In the
+  // abort cases a chain that the host starts on core 0's transfer controller before boot keeps
+  // that controller busy, so core 0's own load waits behind it and the barrier stops core 0 with
+  // the chain still running.
 
   localparam bit [31:0] CR_CHAIN = 32'h4060_0000;
   localparam bit [31:0] CR_SOURCE = 32'h4061_0000;
@@ -15,7 +15,6 @@
   typedef struct {
     bit [31:0] addr;
     int beats;
-    longint unsigned cycle;
   } cr_burst_t;
 
   cr_burst_t cr_bursts[$];
@@ -24,7 +23,7 @@
 
   always @(posedge clk) begin
     if (rst_n === 1'b1 && axi_awvalid === 1'b1 && axi_awready === 1'b1 && axi_awid === 5'd8)
-      cr_bursts.push_back('{axi_awaddr, int'(axi_awlen) + 1, pg_tb_pkg::cycle});
+      cr_bursts.push_back('{axi_awaddr, int'(axi_awlen) + 1});
     if (rst_n === 1'b1 && axi_bvalid === 1'b1 && axi_bready === 1'b1 && axi_bid === 5'd8) begin
       cr_responses++;
       cr_last_response = pg_tb_pkg::cycle;

@@ -54,7 +54,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - DR-9
      - A master loses its role between writing a remap entry and finishing the image reload, and the next master finds the remap done and the image torn.
      - serious
-     - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. AXI waits count as progress.
+     - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. A request held by AXI backpressure counts as progress, and a read or write that waits for its answer after it was accepted does not.
      - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero, and ``boot_master_failure`` also at maximal
    * - DR-10
      - At boot the firewall refuses the self-test's defect-table writes, and a core whose guard declined is never loaded before foreign repair.

@@ -399,7 +399,7 @@ Engine ports
 Repair port
 ~~~~~~~~~~~
 
-``pg_repair_port`` joins the transfer controller, the self-test unit and the engine of core *k* (clients 0, 1 and 2) onto crossbar initiator NUM_CORES + *k*. It grants one client at a time and changes the grant only between bursts when the granted client has no response outstanding and no request waiting for ready, so responses need no routing table. When another client requests at such a point, the grant moves to the next requesting client in round-robin order, and the granted client's request is held back in that cycle. It reports ``progress`` (a request or response beat, or a request waiting for ready) to the coordinator's watchdog, one cycle later.
+``pg_repair_port`` joins the transfer controller, the self-test unit and the engine of core *k* (clients 0, 1 and 2) onto crossbar initiator NUM_CORES + *k*. It grants one client at a time and changes the grant only between bursts when the granted client has no response outstanding and no request waiting for ready, so responses need no routing table. When another client requests at such a point, the grant moves to the next requesting client in round-robin order, and the granted client's request is held back in that cycle. It reports ``progress`` to the coordinator's watchdog one cycle late, for a request or response beat handed over at the port and for ``axi_wait``. The AXI4 manager raises ``repair_wait`` of core *k* one cycle after a request with ID 8 + *k* was held on AR, AW or W with ready low, and ``axi_wait`` is that bit. A request that waits for ready anywhere else is not reported.
 
 Coordinator, register block and firewall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -308,9 +308,19 @@ The master's transfer controller and engine do the work, and other cores stay ha
 1. Foreign repair, for each task whose core's guard declined, in task order. If a class that the task requires is not healthy on that core, the core is set self-repair failed and the task goes to step 2. Otherwise the master loads the task's images into that core and rebinds its program with that core's fault map, and the core becomes self-repair done.
 2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. A core that was stopped at the barrier or lost the master role is neither a spare nor a swap partner, and when such a core is the failed one, its task goes to a spare only. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
 
-TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). The master makes progress when its repair port transfers a beat, its engine finishes a bundle, or one of its requests waits at the AXI4 manager under backpressure. A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
+TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 
-Each step loads the program image, then the data image, then rebinds the program when REPAIR_CFG.REBIND is set and the new core's fault map is not empty. A swap first moves the failed core's task to the partner and then the partner's task to the failed core, and writes both remap entries after the second rebinding, this task's entry first. A spare takes the task over and the failed core loses it. The new host leaves the global phase in state self-repair done. A new master repeats an interrupted step with the hosts that its predecessor chose. If no master is left while a swap is unfinished, the partner's task is marked unassigned as well, because its image may be partly overwritten. The watchdog counts only while the master's transfer controller or engine is expected to work, and restarts at every progress pulse (``repair_progress`` or ``engine_progress`` of the master).
+Each step loads the program image, then the data image, then rebinds the program when REPAIR_CFG.REBIND is set and the new core's fault map is not empty. A swap first moves the failed core's task to the partner and then the partner's task to the failed core, and writes both remap entries after the second rebinding, this task's entry first. A spare takes the task over and the failed core loses it. The new host leaves the global phase in state self-repair done. A new master repeats an interrupted step with the hosts that its predecessor chose. If no master is left while a swap is unfinished, the partner's task is marked unassigned as well, because its image may be partly overwritten.
+Watchdog
+~~~~~~~~
+
+The watchdog counts the cycles in which the master makes no progress, only while the master's transfer controller or engine is expected to work, and restarts at every cycle of progress. The master makes progress in a cycle when one of these happens:
+
+* a request or response beat is handed over at the master's repair port (every TCM write of the master is such a beat),
+* the master's engine finishes a bundle,
+* a request of the master's repair port waits on an AXI4 channel of the manager under backpressure, with its valid high and the subordinate's ready low.
+
+Nothing else counts. A read that waits for its data or a write that waits for its response after the subordinate accepted it is latency, not backpressure, and so is a request that waits in the crossbar or in the AXI4 manager because the manager already has four reads or four writes outstanding. A master whose accepted read is not answered within WATCHDOG_LIMIT cycles therefore loses the role, and the abort then waits for that answer (Transfer abort above).
 
 Release
 ~~~~~~~

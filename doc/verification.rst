@@ -463,7 +463,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``xfer_abort_master``
      - task 1's local load gets SLVERR (XFER_1 shows ERROR, SLVERR and the failing address), master core 0 loads task 1 into the spare, and its read of the second data burst waits 20,000 cycles with WATCHDOG_LIMIT at 3,000. Core 2's first read as the new master comes after the owed read was answered, the spare's data TCM holds nothing of the dropped burst before the new master reloads it, XFER_0 shows ABORTED, and the results equal the model's. A second round asserts ``rst_n`` while the revoked master's read is owed
      - transfer abort, DR-9
-     - known failure at default: the master is still master 6,000 cycles after its last read was accepted, so no re-election follows. The specification counts as progress only a request that waits at the AXI4 manager under backpressure, not a read that waits for its data
+     - passes at default
    * - ``xfer_abort_burst``
      - with every ready high and a fixed latency, a first boot measures when core 0 has read the eleventh 16-beat burst of its 8 KB data image, and eight boots place the barrier 0 to 28 cycles after it, so that it falls into write bursts into the data TCM. Each time the data TCM holds whole beats of the image followed by zero, nothing changes there after the global phase starts, and XFER_0 shows ABORTED. With whole 16-beat bursts from the image's aligned start, a count of beats that is not a multiple of 16 shows a burst cut after its first beat, and at least one point must give one. A last boot asserts ``rst_n`` at that point of the load
      - transfer abort

@@ -1,6 +1,8 @@
 `include "pg_defs.vh"
 
-module pg_axi_mgr_checker (
+module pg_axi_mgr_checker #(
+    parameter int NUM_CORES = 4
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     s_req_valid,
@@ -51,7 +53,8 @@ module pg_axi_mgr_checker (
     input logic [              1:0] m_axi_rresp,
     input logic                     m_axi_rlast,
     input logic                     m_axi_rvalid,
-    input logic                     m_axi_rready
+    input logic                     m_axi_rready,
+    input logic [    NUM_CORES-1:0] repair_wait
 );
 
   localparam int MaxOutstanding = 4;
@@ -220,6 +223,41 @@ module pg_axi_mgr_checker (
   ))
   else $error("a_req_hold");
 
+  // owner of the write data beat on the bus, by the order of the AW handshakes
+  logic [`PG_AXI_ID_W-1:0] aw_id_q[$];
+  int w_ahead;
+  logic [`PG_AXI_ID_W-1:0] w_owner;
+
+  assign w_owner = (aw_id_q.size() != 0) ? aw_id_q[0] : m_axi_awid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_id_q.delete();
+      w_ahead <= 0;
+    end else begin
+      if (aw_fire && w_ahead == 0) aw_id_q.push_back(m_axi_awid);
+      if (w_fire && m_axi_wlast && aw_id_q.size() != 0) void'(aw_id_q.pop_front());
+      w_ahead <= w_ahead + int'(w_fire && m_axi_wlast && aw_id_q.size() == 0 && !aw_fire) -
+          int'(aw_fire && w_ahead != 0);
+    end
+  end
+
+  // a repair port is reported waiting exactly when one of its requests sat
+  // on an AXI channel with ready low in the cycle before
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_repair_wait
+    localparam logic [`PG_AXI_ID_W-1:0] Id = `PG_AXI_REPAIR_ID + core;
+    a_repair_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+        repair_wait[core] == $past(
+        (m_axi_arvalid && !m_axi_arready && m_axi_arid == Id) ||
+            (m_axi_awvalid && !m_axi_awready && m_axi_awid == Id) ||
+            (m_axi_wvalid && !m_axi_wready && w_owner == Id)
+    ))
+    else $error("a_repair_wait core %0d", core);
+    c_repair_wait :
+    cover property (@(posedge clk) disable iff (!rst_n) repair_wait[core]);
+  end
+
   c_four_reads :
   cover property (@(posedge clk) disable iff (!rst_n) reads_open == MaxOutstanding);
   c_four_writes :
@@ -227,7 +265,9 @@ module pg_axi_mgr_checker (
 
 endmodule
 
-bind pg_axi_mgr pg_axi_mgr_checker u_pg_axi_mgr_checker (
+bind pg_axi_mgr pg_axi_mgr_checker #(
+    .NUM_CORES(NUM_CORES)
+) u_pg_axi_mgr_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_req_valid  (s_req_valid),
@@ -278,5 +318,6 @@ bind pg_axi_mgr pg_axi_mgr_checker u_pg_axi_mgr_checker (
     .m_axi_rresp  (m_axi_rresp),
     .m_axi_rlast  (m_axi_rlast),
     .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready)
+    .m_axi_rready (m_axi_rready),
+    .repair_wait  (repair_wait)
 );

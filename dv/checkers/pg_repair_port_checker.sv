@@ -17,6 +17,7 @@ module pg_repair_port_checker #(
     input logic                   m_rsp_ready,
     input logic                   m_rsp_last,
     input logic [NUM_CLIENTS-1:0] grant_reg,
+    input logic                   axi_wait,
     input logic                   progress
 );
 
@@ -61,9 +62,10 @@ module pg_repair_port_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) req_held |-> m_req_valid)
   else $error("a_req_hold");
 
+  // a request that waits anywhere but under AXI backpressure is no progress
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      progress == $past(m_req_valid || (m_rsp_valid && m_rsp_ready)))
+      progress == $past((m_req_valid && m_req_ready) || (m_rsp_valid && m_rsp_ready) || axi_wait))
   else $error("a_progress");
 
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
@@ -90,5 +92,6 @@ bind pg_repair_port pg_repair_port_checker #(
     .m_rsp_ready(m_rsp_ready),
     .m_rsp_last (m_rsp_last),
     .grant_reg  (grant_reg),
+    .axi_wait   (axi_wait),
     .progress   (progress)
 );

@@ -1,6 +1,8 @@
 `include "pg_defs.vh"
 
-module pg_axi_mgr (
+module pg_axi_mgr #(
+    parameter NUM_CORES = 4
+) (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     s_req_valid,
@@ -52,7 +54,8 @@ module pg_axi_mgr (
     input  wire [              1:0] m_axi_rresp,
     input  wire                     m_axi_rlast,
     input  wire                     m_axi_rvalid,
-    output wire                     m_axi_rready
+    output wire                     m_axi_rready,
+    output wire [    NUM_CORES-1:0] repair_wait
 );
 
   localparam ID_W = `PG_AXI_ID_W;
@@ -212,6 +215,28 @@ module pg_axi_mgr (
       ar_len_reg  <= head_len;
     end
   end
+
+  // repair ports held by the subordinate's ready, one cycle late
+  localparam [ID_W-1:0] REPAIR_ID = `PG_AXI_REPAIR_ID;
+
+  reg [NUM_CORES-1:0] repair_wait_reg;
+  integer core;
+
+  wire read_held = ar_valid_reg & ~m_axi_arready;
+  wire write_held = (aw_valid_reg & ~m_axi_awready) | (w_valid_reg & ~m_axi_wready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      repair_wait_reg <= {NUM_CORES{1'b0}};
+    end else begin
+      for (core = 0; core < NUM_CORES; core = core + 1) begin
+        repair_wait_reg[core] <= (read_held && (ar_id_reg == REPAIR_ID + core[ID_W-1:0])) ||
+            (write_held && (aw_id_reg == REPAIR_ID + core[ID_W-1:0]));
+      end
+    end
+  end
+
+  assign repair_wait = repair_wait_reg;
 
   // response merge, alternating between R and B when both wait
   reg prefer_b_reg;

@@ -347,6 +347,7 @@ module pg_cluster #(
   wire [            NUM_CORES*CLIENTS*2-1:0] client_rsp_err;
   wire [              NUM_CORES*CLIENTS-1:0] client_rsp_last;
   wire [                      NUM_CORES-1:0] repair_progress;
+  wire [                      NUM_CORES-1:0] repair_axi_wait;
 
   wire [                      IRQ_LINES-1:0] irq_sync;
   wire                                       debug_capture;
@@ -591,6 +592,7 @@ module pg_cluster #(
           .m_rsp_rdata(init_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
           .m_rsp_err  (init_rsp_err[(NUM_CORES+gk)*2+:2]),
           .m_rsp_last (init_rsp_last[NUM_CORES+gk]),
+          .axi_wait   (repair_axi_wait[gk]),
           .progress   (repair_progress[gk])
       );
     end
@@ -645,7 +647,9 @@ module pg_cluster #(
       .m_axi_rsp_id   (axi_rsp_id)
   );
 
-  pg_axi_mgr u_axi_mgr (
+  pg_axi_mgr #(
+      .NUM_CORES(NUM_CORES)
+  ) u_axi_mgr (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_req_valid  (tgt_req_valid[PORT_AXI]),
@@ -697,7 +701,8 @@ module pg_cluster #(
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .m_axi_rready (m_axi_rready),
+      .repair_wait  (repair_axi_wait)
   );
 
   pg_host u_host (

@@ -34,6 +34,7 @@ module pg_repair_port #(
     input  wire [              1:0] m_rsp_err,
     input  wire                     m_rsp_last,
 
+    input  wire axi_wait,
     output wire progress
 );
 
@@ -136,7 +137,7 @@ module pg_repair_port #(
         burst_open_reg <= !m_req_last;
       end
       stalled_reg  <= m_req_valid && !m_req_ready;
-      progress_reg <= m_req_valid || rsp_fire;
+      progress_reg <= req_fire || rsp_fire || axi_wait;
     end
   end
 

@@ -178,6 +178,7 @@
 
 // axi
 `define PG_AXI_ID_W         5
+`define PG_AXI_REPAIR_ID    8
 `define PG_AXI_DW           128
 `define PG_AXI_SW           16
 `define PG_AXIL_DW          32

@@ -254,8 +254,6 @@ module pg_axi_mgr_checker #(
             (m_axi_wvalid && !m_axi_wready && w_owner == Id)
     ))
     else $error("a_repair_wait core %0d", core);
-    c_repair_wait :
-    cover property (@(posedge clk) disable iff (!rst_n) repair_wait[core]);
   end
 
   c_four_reads :

@@ -94,7 +94,7 @@ module pg_firewall_checker #(
 
   // protected regions are written only with the right for them: program TCMs and fault maps
   // with repair privilege, or with the host's rights while the core is halted. A repair port
-  // has the host's rights when the host started its transfer or rebinding.
+  // request has the host's rights when the host started the run that issued it.
   wire host_like = INDEX >= 2 * NUM_CORES || (IsRepair && rights_host[OwnCore]);
   wire accepted_write = first_beat && s_req_write && !firewall_refused;
 

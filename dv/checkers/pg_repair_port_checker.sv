@@ -9,10 +9,12 @@ module pg_repair_port_checker #(
     input logic [NUM_CLIENTS-1:0] s_req_ready,
     input logic [NUM_CLIENTS-1:0] s_rsp_valid,
     input logic [NUM_CLIENTS-1:0] s_rsp_ready,
+    input logic [NUM_CLIENTS-1:0] s_req_host,
     input logic                   m_req_valid,
     input logic                   m_req_ready,
     input logic                   m_req_write,
     input logic                   m_req_last,
+    input logic                   m_req_host,
     input logic                   m_rsp_valid,
     input logic                   m_rsp_ready,
     input logic                   m_rsp_last,
@@ -69,6 +71,11 @@ module pg_repair_port_checker #(
   else $error("a_progress");
 
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
+    // a request carries the host's rights exactly when the client that issued it has them
+    a_host_rights :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_req_valid && s_req_valid[client] && s_req_ready[client] |-> m_req_host == s_req_host[client])
+    else $error("a_host_rights client %0d", client);
     c_granted :
     cover property (@(posedge clk) disable iff (!rst_n) grant_reg[client] && s_req_valid[client] && s_req_ready[client]);
   end
@@ -84,10 +91,12 @@ bind pg_repair_port pg_repair_port_checker #(
     .s_req_ready(s_req_ready),
     .s_rsp_valid(s_rsp_valid),
     .s_rsp_ready(s_rsp_ready),
+    .s_req_host (s_req_host),
     .m_req_valid(m_req_valid),
     .m_req_ready(m_req_ready),
     .m_req_write(m_req_write),
     .m_req_last (m_req_last),
+    .m_req_host (m_req_host),
     .m_rsp_valid(m_rsp_valid),
     .m_rsp_ready(m_rsp_ready),
     .m_rsp_last (m_rsp_last),

@@ -329,6 +329,7 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] rights_master;
   wire [                      NUM_CORES-1:0] rights_host;
   wire [                      NUM_CORES-1:0] port_rights_host;
+  wire [              NUM_CORES*CLIENTS-1:0] client_req_host;
   wire [                               31:0] fw_address;
   wire [                                4:0] fw_initiator;
 
@@ -561,6 +562,12 @@ module pg_cluster #(
           .m_rsp_last (client_rsp_last[gk*CLIENTS+CLIENT_ENGINE])
       );
 
+      // A chain started through XFER_k CTRL and a rebinding started through REPAIR_CTRL carry the
+      // host's rights, and only on their own requests. The self-test never does.
+      assign client_req_host[gk*CLIENTS+CLIENT_XFER] = xfer_chain_mode[gk] && xfer_busy[gk];
+      assign client_req_host[gk*CLIENTS+CLIENT_TEST] = 1'b0;
+      assign client_req_host[gk*CLIENTS+CLIENT_ENGINE] = rights_host[gk];
+
       pg_repair_port #(
           .NUM_CLIENTS(CLIENTS)
       ) u_repair_port (
@@ -574,6 +581,7 @@ module pg_cluster #(
           .s_req_last (client_req_last[gk*CLIENTS+:CLIENTS]),
           .s_req_wdata(client_req_wdata[gk*CLIENTS*DW+:CLIENTS*DW]),
           .s_req_wstrb(client_req_wstrb[gk*CLIENTS*SW+:CLIENTS*SW]),
+          .s_req_host (client_req_host[gk*CLIENTS+:CLIENTS]),
           .s_rsp_valid(client_rsp_valid[gk*CLIENTS+:CLIENTS]),
           .s_rsp_ready(client_rsp_ready[gk*CLIENTS+:CLIENTS]),
           .s_rsp_rdata(client_rsp_rdata[gk*CLIENTS*DW+:CLIENTS*DW]),
@@ -587,6 +595,7 @@ module pg_cluster #(
           .m_req_last (init_req_last[NUM_CORES+gk]),
           .m_req_wdata(init_req_wdata[(NUM_CORES+gk)*DW+:DW]),
           .m_req_wstrb(init_req_wstrb[(NUM_CORES+gk)*SW+:SW]),
+          .m_req_host (port_rights_host[gk]),
           .m_rsp_valid(init_rsp_valid[NUM_CORES+gk]),
           .m_rsp_ready(init_rsp_ready[NUM_CORES+gk]),
           .m_rsp_rdata(init_rsp_rdata[(NUM_CORES+gk)*DW+:DW]),
@@ -598,8 +607,6 @@ module pg_cluster #(
     end
   endgenerate
 
-  // a descriptor chain is started only through XFER_k CTRL, so it runs with the host's rights
-  assign port_rights_host = rights_host | (xfer_chain_mode & xfer_busy);
 
   pg_xbar #(
       .NUM_CORES(NUM_CORES)

@@ -131,7 +131,7 @@ module pg_firewall #(
 
   generate
     if (IS_REPAIR) begin : g_repair
-      // a run that the host started carries the host's rights instead of the port's own
+      // a request of a run that the host started carries the host's rights instead of the port's own
       assign host_rights = rights_host[PORT_CORE];
       assign master_rights = {NC{rights_master[PORT_CORE]}};
       assign own_port = host_rights ? {NC{1'b0}} : ({{(NC - 1) {1'b0}}, 1'b1} << PORT_CORE);

@@ -14,6 +14,7 @@ module pg_repair_port #(
     input  wire [              NUM_CLIENTS-1:0] s_req_last,
     input  wire [   NUM_CLIENTS*`PG_BUS_DW-1:0] s_req_wdata,
     input  wire [   NUM_CLIENTS*`PG_BUS_SW-1:0] s_req_wstrb,
+    input  wire [              NUM_CLIENTS-1:0] s_req_host,
     output wire [              NUM_CLIENTS-1:0] s_rsp_valid,
     input  wire [              NUM_CLIENTS-1:0] s_rsp_ready,
     output wire [   NUM_CLIENTS*`PG_BUS_DW-1:0] s_rsp_rdata,
@@ -28,6 +29,7 @@ module pg_repair_port #(
     output wire                     m_req_last,
     output wire [   `PG_BUS_DW-1:0] m_req_wdata,
     output wire [   `PG_BUS_SW-1:0] m_req_wstrb,
+    output wire                     m_req_host,
     input  wire                     m_rsp_valid,
     output wire                     m_rsp_ready,
     input  wire [   `PG_BUS_DW-1:0] m_rsp_rdata,
@@ -150,6 +152,9 @@ module pg_repair_port #(
   assign m_req_wdata = sel_wdata;
   assign m_req_wstrb = sel_wstrb;
   assign m_rsp_ready = sel_rsp_ready;
+
+  // host rights go with the granted client's requests only
+  assign m_req_host = |(grant_reg & s_req_host);
 
   assign s_req_ready = grant_reg & {NUM_CLIENTS{m_req_ready && !switch}};
   assign s_rsp_valid = grant_reg & {NUM_CLIENTS{m_rsp_valid}};

@@ -44,6 +44,7 @@
   `include "test_host_halt.svh"
   `include "test_xfer_abort.svh"
   `include "test_firewall_walk.svh"
+  `include "test_firewall_rights.svh"
   `include "test_mfsr_cycle.svh"
   `include "test_reset_domains.svh"
 `endif
@@ -143,6 +144,7 @@
   `PG_TEST(xfer_abort_master)
   `PG_TEST(xfer_abort_burst)
   `PG_TEST(firewall_walk)
+  `PG_TEST(firewall_host_chain)
   `PG_TEST(mfsr_cycle_split)
   `PG_TEST(reset_domains)
 `endif

@@ -103,7 +103,7 @@ The manager carries the requests of every crossbar initiator that address extern
 
 Bursts are INCR with AxSIZE 4 (16 bytes) and at most 16 beats, and never cross a 4 KB boundary. Narrow accesses of a core or of the host window use one beat with WSTRB covering the accessed bytes, and AxADDR is the address of the first accessed byte. AxLOCK, AxCACHE and AxPROT are driven as zero. The write data of a burst is never driven before its address, and the bursts' data follow the order of their addresses without interleaving.
 
-The manager takes the requests of all initiators from one queue in arrival order. Writes of one initiator therefore reach the bus in the initiator's order, and writes of different initiators may interleave at burst boundaries. Up to four reads and four writes can be outstanding. A request that finds the limit of its direction reached waits, and the requests behind it wait too. Read data of different IDs may return in any order and interleaved, and responses are routed back by ID. SLVERR and DECERR are passed back to the initiator: a transfer chain stops with status and an event, and a core load returns zero with a bus-error event. While ``rst_n`` is asserted the manager drives no valid and accepts no response.
+The manager takes the requests of all initiators from one queue in arrival order. Writes of one initiator therefore reach the bus in the initiator's order, and writes of different initiators may interleave at burst boundaries. Up to four reads and four writes can be outstanding. A request that finds the limit of its direction reached waits, and the requests behind it wait too. Read data of different IDs may return in any order and interleaved, and responses are routed back by ID. The subordinate must answer every request that it has accepted, because no AXI4 manager may drop an outstanding transaction. A transfer abort of the repair coordinator waits for these answers (:doc:`repair`), so a subordinate that never answers an accepted request holds the abort, and with it the boot, until ``rst_n`` is asserted. This is a requirement on the system around the cluster, and no time limit of the cluster covers it. SLVERR and DECERR are passed back to the initiator: a transfer chain stops with status and an event, and a core load returns zero with a bus-error event. While ``rst_n`` is asserted the manager drives no valid and accepts no response.
 
 Register block
 --------------
@@ -483,7 +483,9 @@ The region firewall checks every crossbar request before arbitration, and the sa
    * - external memory
      - every initiator
 
-A core's load-store port writes nothing in the register block. Writes to RO registers and unused offsets of the block are accepted from every other initiator, and they have no effect. Core *k*'s repair port works with the rights of whatever started it. A transfer or rebinding started by the host through XFER_k or REPAIR_CTRL has the host's rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
+In the table, "core *k*'s repair port" means a request of core *k*'s transfer controller, self-test unit or engine that carries the port's own rights, and "the host" includes a request that carries the host's rights.
+
+A core's load-store port writes nothing in the register block. Writes to RO registers and unused offsets of the block are accepted from every other initiator, and they have no effect. Core *k*'s repair port carries the transfer controller, the self-test unit and the engine of core *k*, and each request is checked with the rights of the unit that issued it and of whatever started that unit's run. The requests of a transfer chain started through XFER_k CTRL and of a rebinding started through REPAIR_CTRL have the host's rights and lose the port's own rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The other units of the port keep their own rights while such a run lasts, so a self-test or engine request never gains the host's rights from a chain that runs beside it. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
 
 A write burst is checked once, on its first beat, and is refused as a whole when any of its beats would be refused. A burst into a data TCM is checked against the defect record when any beat reaches offset 0xFF00. A single-beat write into the register block is refused when any word with a set strobe is refused. A register write burst of more than one beat is accepted only inside the fault-map words of one existing core (offsets 0x00 to 0x2F of its REPAIR_k block, which the FMAP rule then governs), and refused anywhere else.
 
@@ -777,5 +779,7 @@ Where requests meet
      - only the one that follows its own low half is accepted
    * - data TCM accesses
      - as listed in :doc:`memory`
+   * - a host-started transfer chain or rebinding and a request of another unit of the same repair port in the same cycles
+     - each request is checked with its own unit's rights, and only the host-started run's requests have the host's rights
    * - an initiator that pauses between the beats of a write burst, and other initiators on the same target
      - the target stays locked to the burst until its last beat, and the others wait. Every initiator of the cluster starts a write burst only with all its beats at hand, so consecutive beats of a burst leave the initiator at most 32 cycles apart

@@ -399,7 +399,7 @@ Engine ports
 Repair port
 ~~~~~~~~~~~
 
-``pg_repair_port`` joins the transfer controller, the self-test unit and the engine of core *k* (clients 0, 1 and 2) onto crossbar initiator NUM_CORES + *k*. It grants one client at a time and changes the grant only between bursts when the granted client has no response outstanding and no request waiting for ready, so responses need no routing table. When another client requests at such a point, the grant moves to the next requesting client in round-robin order, and the granted client's request is held back in that cycle. It reports ``progress`` to the coordinator's watchdog one cycle late, for a request or response beat handed over at the port and for ``axi_wait``. The AXI4 manager raises ``repair_wait`` of core *k* one cycle after a request with ID 8 + *k* was held on AR, AW or W with ready low, and ``axi_wait`` is that bit. A request that waits for ready anywhere else is not reported.
+``pg_repair_port`` joins the transfer controller, the self-test unit and the engine of core *k* (clients 0, 1 and 2) onto crossbar initiator NUM_CORES + *k*. It grants one client at a time and changes the grant only between bursts when the granted client has no response outstanding and no request waiting for ready, so responses need no routing table. When another client requests at such a point, the grant moves to the next requesting client in round-robin order, and the granted client's request is held back in that cycle. The port passes the host-rights bit of the granted client (``s_req_host``) beside the request as ``m_req_host``, and the firewall of crossbar initiator NUM_CORES + *k* checks each request with that bit. The bit comes from the grant register and a registered client flag, so it reaches the firewall no later than the request address. It reports ``progress`` to the coordinator's watchdog one cycle late, for a request or response beat handed over at the port and for ``axi_wait``. The AXI4 manager raises ``repair_wait`` of core *k* one cycle after a request with ID 8 + *k* was held on AR, AW or W with ready low, and ``axi_wait`` is that bit. A request that waits for ready anywhere else is not reported.
 
 Coordinator, register block and firewall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -499,10 +499,18 @@ Coordinator, register block and firewall
      - coordinator, firewall and register block
      - 1
      -
-   * - ``rights_local``, ``rights_own_ptcm``, ``rights_master``, ``rights_host``
+   * - ``rights_local``, ``rights_own_ptcm``, ``rights_master``
      - coordinator, firewall
      - NC each
-     - the rights of repair port *k* (:doc:`interface`): own FMAP before the report, own program TCM after guard and key, every program TCM in the global phase, or the rights of the host that started its transfer or rebinding
+     - the rights of repair port *k* (:doc:`interface`): own FMAP before the report, own program TCM after guard and key, every program TCM in the global phase
+   * - ``rights_host``
+     - coordinator, repair port *k* (engine client)
+     - NC
+     - a rebinding that the host started through REPAIR_CTRL runs on engine *k*
+   * - ``client_req_host``
+     - cluster, repair port *k* (``s_req_host``)
+     - 3*NC
+     - the client's requests carry the host's rights: the transfer controller while a chain started through XFER_k CTRL is busy, the engine with ``rights_host``, the self-test unit never
    * - ``fw_refused``, ``fw_address``, ``fw_initiator``
      - crossbar, register block
      - 2*NC+2, 32, 5

@@ -311,10 +311,11 @@ The master's transfer controller and engine do the work, and other cores stay ha
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 
 Each step loads the program image, then the data image, then rebinds the program when REPAIR_CFG.REBIND is set and the new core's fault map is not empty. A swap first moves the failed core's task to the partner and then the partner's task to the failed core, and writes both remap entries after the second rebinding, this task's entry first. A spare takes the task over and the failed core loses it. The new host leaves the global phase in state self-repair done. A new master repeats an interrupted step with the hosts that its predecessor chose. If no master is left while a swap is unfinished, the partner's task is marked unassigned as well, because its image may be partly overwritten.
+
 Watchdog
 ~~~~~~~~
 
-The watchdog counts the cycles in which the master makes no progress, only while the master's transfer controller or engine is expected to work, and restarts at every cycle of progress. The master makes progress in a cycle when one of these happens:
+The watchdog counts the cycles in which the master makes no progress while its transfer controller or engine is expected to work, and restarts at every cycle of progress. The master makes progress in a cycle when one of these happens:
 
 * a request or response beat is handed over at the master's repair port (every TCM write of the master is such a beat),
 * the master's engine finishes a bundle,

@@ -564,8 +564,8 @@ module pg_cluster #(
 
       // A chain started through XFER_k CTRL and a rebinding started through REPAIR_CTRL carry the
       // host's rights, and only on their own requests. The self-test never does.
-      assign client_req_host[gk*CLIENTS+CLIENT_XFER] = xfer_chain_mode[gk] && xfer_busy[gk];
-      assign client_req_host[gk*CLIENTS+CLIENT_TEST] = 1'b0;
+      assign client_req_host[gk*CLIENTS+CLIENT_XFER]   = xfer_chain_mode[gk] && xfer_busy[gk];
+      assign client_req_host[gk*CLIENTS+CLIENT_TEST]   = 1'b0;
       assign client_req_host[gk*CLIENTS+CLIENT_ENGINE] = rights_host[gk];
 
       pg_repair_port #(

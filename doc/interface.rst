@@ -459,7 +459,7 @@ Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP
 Access rights
 -------------
 
-The region firewall checks every crossbar request before arbitration, and the same rules apply to the host's direct register accesses. No read is refused, so every initiator may read whatever the address map lets it reach. A refused write is dropped, answers DECERR, is logged in FW_ADDR and FW_INFO, and raises IRQ_STATUS bit 6. Writes are accepted as follows:
+The region firewall checks every crossbar request before arbitration, and the same rules apply to the host's direct register accesses. No read is refused, so every initiator may read whatever the address map lets it reach. A refused write is dropped, answers DECERR, is logged in FW_ADDR and FW_INFO, and raises IRQ_STATUS bit 6. Every request is judged on its own. A request of a repair port counts as core *k*'s repair port when it carries the port's own rights, and as the host when it carries the host's rights (below). Writes are accepted as follows:
 
 .. list-table::
    :header-rows: 1
@@ -482,8 +482,6 @@ The region firewall checks every crossbar request before arbitration, and the sa
      - the host and the debug module
    * - external memory
      - every initiator
-
-In the table, "core *k*'s repair port" means a request of core *k*'s transfer controller, self-test unit or engine that carries the port's own rights, and "the host" includes a request that carries the host's rights.
 
 A core's load-store port writes nothing in the register block. Writes to RO registers and unused offsets of the block are accepted from every other initiator, and they have no effect. Core *k*'s repair port carries the transfer controller, the self-test unit and the engine of core *k*, and each request is checked with the rights of the unit that issued it and of whatever started that unit's run. The requests of a transfer chain started through XFER_k CTRL and of a rebinding started through REPAIR_CTRL have the host's rights and lose the port's own rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The other units of the port keep their own rights while such a run lasts, so a self-test or engine request never gains the host's rights from a chain that runs beside it. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
 

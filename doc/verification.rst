@@ -459,7 +459,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``xfer_abort_barrier``
      - core 0's last program burst waits 40,000 cycles for its read data at 25% ready on every AXI channel, past a BARRIER_LIMIT of 20,000. The read is accepted before the barrier and answered before the global phase starts, core 0's program TCM keeps what a boot before had left in that burst's bundles (read at the start of the global phase and after release), XFER_0 STATUS shows ABORTED alone with ERR_ADDR kept, no other controller is aborted, task 0 runs on the spare and every result equals the model's. A second round asserts ``rst_n`` 2,000 cycles after the barrier while the read is owed, reads XFER_0 STATUS in the first cycle after release, and boots again
      - transfer abort
-     - known failure at default: the stopped core's transfer is not aborted, so the global phase starts while its read is owed and XFER_0 stays BUSY
+     - passes at default
    * - ``xfer_abort_master``
      - task 1's local load gets SLVERR (XFER_1 shows ERROR, SLVERR and the failing address), master core 0 loads task 1 into the spare, and its read of the second data burst waits 20,000 cycles with WATCHDOG_LIMIT at 3,000. Core 2's first read as the new master comes after the owed read was answered, the spare's data TCM holds nothing of the dropped burst before the new master reloads it, XFER_0 shows ABORTED, and the results equal the model's. A second round asserts ``rst_n`` while the revoked master's read is owed
      - transfer abort, DR-9
@@ -467,7 +467,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``xfer_abort_burst``
      - with every ready high and a fixed latency, a first boot measures when core 0 has read the eleventh 16-beat burst of its 8 KB data image, and eight boots place the barrier 0 to 28 cycles after it, so that it falls into write bursts into the data TCM. Each time the data TCM holds whole beats of the image followed by zero, nothing changes there after the global phase starts, and XFER_0 shows ABORTED. With whole 16-beat bursts from the image's aligned start, a count of beats that is not a multiple of 16 shows a burst cut after its first beat, and at least one point must give one. A last boot asserts ``rst_n`` at that point of the load
      - transfer abort
-     - known failure at default: the stopped core's transfer is not aborted and writes its data TCM after the global phase started
+     - passes at default
    * - ``mfsr_cycle_split``
      - unit 1's ALU planted and marked faulty, two MFSR of CYCLE in one bundle (slots 0 and 1), in a full bundle and with idle units, in both router modes. The MFSR of slot 1, delayed or rerouted, returns the count of the MFSR in slot 0, and an MFSR in the next bundle returns that count plus the bundle's issue cycles (two for a split, one otherwise). REROUTES and FALLBACK_CYCLES from the router rules. The model has no cycle counter, so no count comes from it
      - MFSR of a split bundle
@@ -695,7 +695,7 @@ Crossbar
 Firewall
 ~~~~~~~~
 
-``pg_firewall_formal`` takes the decode and the firewall of one initiator at two cores, for each kind of initiator (both load-store ports, both repair ports, the host and the debug module). Address, length, strobes, remap table, rights, halted flags and ``boot_running`` are free. The rights are written again from the rights table of :doc:`interface`. The host's rights belong to the host, the debug module and a repair port whose transfer or rebinding the host started. A first write beat that is accepted into a program TCM window of core *k* needs the host's rights with core *k* halted and no boot, core *k*'s repair port with privilege for its program TCM, or a repair port with the master's privilege. One that touches a FMAP word of core *k* with a set strobe (every word of a burst counts) needs core *k*'s repair port with the local-phase right, or the host's rights with core *k* halted and no boot. KEY of core *k* is written only by core *k*'s repair port, the defect record of core *k* only by its load-store and repair ports and with the host's rights, and a load-store port writes nothing in the register block. That a refused access never reaches a target is ``xbar_refused`` above. ``pg_firewall_checker`` asserts the program TCM and FMAP rights in every top-level run.
+``pg_firewall_formal`` takes the decode and the firewall of one initiator at two cores, for each kind of initiator (both load-store ports, both repair ports, the host and the debug module). Address, length, strobes, remap table, rights, halted flags and ``boot_running`` are free. The rights are written again from the rights table of :doc:`interface`. The host's rights belong to the host, the debug module and a repair port request of a transfer or rebinding that the host started, which the proof takes as a free bit of the request. That a repair port passes that bit only with the requests of the client that has it is asserted by ``pg_repair_port_checker`` in every top-level run. A first write beat that is accepted into a program TCM window of core *k* needs the host's rights with core *k* halted and no boot, core *k*'s repair port with privilege for its program TCM, or a repair port with the master's privilege. One that touches a FMAP word of core *k* with a set strobe (every word of a burst counts) needs core *k*'s repair port with the local-phase right, or the host's rights with core *k* halted and no boot. KEY of core *k* is written only by core *k*'s repair port, the defect record of core *k* only by its load-store and repair ports and with the host's rights, and a load-store port writes nothing in the register block. That a refused access never reaches a target is ``xbar_refused`` above. ``pg_firewall_checker`` asserts the program TCM and FMAP rights in every top-level run.
 
 Debug crossing
 ~~~~~~~~~~~~~~

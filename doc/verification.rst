@@ -479,7 +479,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``firewall_host_chain``
      - the boot of ``boot_master_stall`` with core 0's engine left stalled in its foreign repair of the last core after it lost the role. Once every task has ended and the last core is halted, the host starts an eight-descriptor chain on XFER_0 into core 0's data TCM under 50% ready and 20 to 60 cycles of latency, and the engine is let go, so its writes into the last core's program TCM share core 0's repair port with the chain. The rights table gives that engine no right there, so the write must be refused while the chain is BUSY, with FW_INFO naming initiator 8, FW_ADDR in the last core's program TCM window and IRQ_STATUS bit 6. The chain then ends with DONE alone and its data in core 0's data TCM, and the last core's first eight bundles are unchanged
      - access rights
-     - passes at default
+     - passes at default, hetero and maximal
    * - ``debug_halt_step``, ``jtag_reset_debug_access``, ``debug_rst_n``, ``core_debug``, ``debug_bringup``, ``host_halt_start``, ``jtag``, each with ``_fasttck`` and ``_slowtck``
      - the same tests with the probe's TCK period fixed at 10 ns (four ``clk`` periods) and at 100 ns, which the run name selects (``+TCK_PERIOD_NS`` fixes any other period). ``debug_halt_step`` scales the memory latency that keeps its boot running with the TCK period, and the slow runs scale the cycle watchdog by ten
      - TCK rate

@@ -184,13 +184,13 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - CR-1
      - Task 1's local load fails and master core 0 loads it into the spare. Its read of the second data burst is accepted and its data held back 20,000 cycles with WATCHDOG_LIMIT at 3,000. The master keeps its role until the data returns. The progress rule counts a request that waits at the AXI4 manager under backpressure, DR-9 says that AXI waits count as progress, and neither says whether waiting for the data of an accepted read is such a wait.
      - serious
-     - Waiting for the data of an accepted read is not progress, so the master loses its role WATCHDOG_LIMIT cycles after its last beat. The change is not yet made in the specification or the RTL.
-     - ``cr_watchdog_read_wait`` at default, failing (known failure), and ``xfer_abort_master`` at default, failing for the same cause
+     - Waiting for the data of an accepted read is not progress, so the master loses its role WATCHDOG_LIMIT cycles after its last beat (Watchdog in the repair chapter). The AXI4 manager reports which repair port it holds under backpressure, and the repair port counts only that, handshakes and finished engine bundles.
+     - ``cr_watchdog_read_wait`` and ``xfer_abort_master`` at default, passing
    * - CR-2
      - The host starts a chain on core 0's transfer controller just before CTRL.FETCH, and its last descriptor writes 16 bytes into core 0's FMAP words while core 0's self-test writes its fault map through the same repair port. The rights follow the port instead of the request. At the default build two writes of the port are refused, the defect record is never written, DIAG_DONE stays clear and task 0 moves to the spare. At the minimal build the chain's FMAP write during boot is accepted (FMAP_OP reads 0x7), which the rights table refuses to the host, and the self-test's write is refused.
      - serious
-     - Rights are taken per request: only the requests of a chain or rebinding that the host started have the host's rights, and the self-test, guard and coordinator's transfers keep those of the local or global phase. The change is not yet made.
-     - ``cr_host_chain_rights`` at default and minimal, failing (known failures)
+     - Rights are taken per request: only the requests of a chain or rebinding that the host started have the host's rights, and the self-test, guard and coordinator's transfers keep those of the local or global phase. The repair port passes the granted client's host-rights bit with each request to the firewall.
+     - ``cr_host_chain_rights`` at default and minimal and ``firewall_host_chain`` at default, hetero and maximal, passing
    * - CR-3
      - A chain that the host starts before boot keeps core 0's repair port busy. Responses come in order per initiator, so the guard's marker write and read-back are answered only after the chain's owed responses, and core 0's own load waits for the controller. A chain that outlasts BARRIER_LIMIT gets a healthy core 0 stopped at the barrier without GUARD_PASS, set self-repair failed, and its task moved to a spare. The specification says that such a chain can run on into boot, but not that it delays its core's local phase, nor how the local phase's accesses share the port with it.
      - minor
@@ -200,7 +200,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The host's chain on core 0 ends with a firewall refusal during boot, before core 0's own load. The transfer descriptor section says that the coordinator sees every chain failure, and the boot sequence says that a failed transfer makes its core self-repair failed, so the text can be read as failing a healthy core for the host's chain. Neither says whether the coordinator's later transfers on the same controller keep the chain's ERROR in XFER_0 STATUS.
      - minor
      - None made. The specification must say that only the coordinator's own transfers fail a core. ``cr_host_chain_rights`` takes that reading and does not check XFER_0 STATUS after the core's load.
-     - ``cr_host_chain_rights`` at default and minimal, failing first for CR-2
+     - ``cr_host_chain_rights`` at default and minimal, passing
    * - CR-5
      - Software enables interrupt sources 23 and 24 for a chain it started and then sets CTRL.FETCH. The barrier stops the core and aborts the chain, and an aborted run raises neither event, so software that waits for its chain's interrupt waits forever.
      - minor

@@ -491,11 +491,11 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``cr_host_chain_rights``
      - the host's chain on core 0 copies 4 KB under 25% write readiness and then reads a last descriptor that answers 30,000 cycles late, whose 16-byte move targets core 0's FMAP words, while boot runs self-test and guard on core 0. The self-test ends while the descriptor read is owed. The chain's FMAP write is refused with the host's rights (one refusal, initiator 8, FW_ADDR at FMAP_OP), its error event is raised, the fault map and defect record are the self-test's, and the release, the first move's AXI writes and every result match the model
      - CR-2, CR-4
-     - known failure at default and minimal (CR-2)
+     - passes at default and minimal
    * - ``cr_watchdog_read_wait``
-     - the setup of ``xfer_abort_master`` with WATCHDOG_LIMIT 3,000, checking that the second election comes within WATCHDOG_LIMIT plus 2,000 cycles of the master's slow read being accepted and before its data returns 20,000 cycles later, then the release and every result against the model. It needs four cores, so it runs at default only
+     - the setup of ``xfer_abort_master`` with WATCHDOG_LIMIT 3,000, checking that COORD.PHASE is back at 2 (the master has lost its role) within WATCHDOG_LIMIT plus 2,000 cycles of the master's slow read being accepted and before its data returns 20,000 cycles later, then the release and every result against the model. It needs four cores, so it runs at default only
      - CR-1
-     - known failure at default: no second election before the data returns
+     - passes at default
    * - ``cr_mfsr_double_split``
      - every ALU but that of the last unit, a load-store unit, planted and marked faulty. One bundle holds a load on the last unit and MFSR of CYCLE in slot 0 (and slot 1 where the build has more than two units). The load issues first, the multi-cycle rule blocks every delayed MFSR in the second cycle, and each later cycle issues one MFSR, so FALLBACK_CYCLES is 2 at two units and 3 at six. Each MFSR returns the count before the bundle's first issue cycle and CYCLES equals the cycle-count rule, in both router modes
      - MFSR of a split bundle

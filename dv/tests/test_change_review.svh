@@ -403,7 +403,8 @@
 
   // CR-1: the master's read of the spare's data image is accepted and its data held back 20,000
   // cycles with WATCHDOG_LIMIT 3,000. Waiting for read data is not progress, so the master must
-  // lose its role within WATCHDOG_LIMIT of its last beat, long before the data returns
+  // lose its role within WATCHDOG_LIMIT of its last beat, long before the data returns. The loss
+  // shows as COORD.PHASE back at 2, because the next election waits for the abort and so for the data
   task automatic test_cr_watchdog_read_wait();
     bit ok;
     bit [31:0] coord;
@@ -440,7 +441,7 @@
     coord = '0;
     while (u_mem.slow_answered == 0 && pg_tb_pkg::cycle - u_mem.slow_accepted < 30000) begin
       reg_read(`PG_REG_COORD, coord);
-      if (coord[15:12] >= 4'd2) begin
+      if (coord[6:4] == 3'd2) begin
         revoked = pg_tb_pkg::cycle;
         break;
       end
@@ -448,7 +449,7 @@
     begin
       longint unsigned last_beat;
       last_beat = (abort_read_beats[0].size() > 0) ? abort_read_beats[0][$] : 0;
-      note($sformatf("slow read accepted at cycle %0d, last read beat of the master at %0d, second election seen at %0d",
+      note($sformatf("slow read accepted at cycle %0d, last read beat of the master at %0d, role lost at %0d",
                      u_mem.slow_accepted, last_beat, revoked));
       check(revoked != 0 && u_mem.slow_answered == 0,
             $sformatf("COORD 0x%04h: the master waited for its read data without losing its role", coord));

@@ -113,10 +113,10 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 31,998 cycles with 4 cores, 40,380 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,701 at six, 6,655 at eight) | under 16,000 at six units | `make unit-engine` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +195 ps, 114,439 cells, area 51,911 um2 (with the flow's list alone: +163 ps, 93,216 cells, 50,371 um2) | no negative slack | `make synth-core` |
-| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +246 ps, 749,408 cells, none with two inputs on one net; self-test units +1,060 ps | no negative slack | `make synth` |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +162 ps (EX1), 750,100 cells with 48 RAM macros, area 247,872 um2, none with two inputs on one net; self-test units +1,163 ps. 6 min 24 s with 4 synthesis threads | no negative slack | `make synth` (`SYNTH_JOBS=4`) |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The synthesis figures were measured before the split MFSR capture (one 32-bit register in decode) and the transfer abort landed. They are timed with ideal clocks and no wires. The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and 20 ns for TCK. They were made with the flow's cell list, before the tied-input cells were kept out of mapping and before the constraints took the 10 ns TCK of the specification, and have not been made again since (known issues). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth` were measured at revision 5d34f6c, with the default mix and the self-test's top-off table. Those of `make synth-core` and `make synth-engine` were measured before the split MFSR capture (one 32-bit register in decode) and the transfer abort landed. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of -18.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and 20 ns for TCK. They were made with the flow's cell list, before the tied-input cells were kept out of mapping and before the constraints took the 10 ns TCK of the specification, and have not been made again since (known issues). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
@@ -125,8 +125,8 @@ The synthesis figures were measured before the split MFSR capture (one 32-bit re
 
 | check | result | target | make target |
 |---|---|---|---|
-| synthesized default cluster (netlist of `make synth` with the flow's cell list, 627,507 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 553 checks, 17,651 cycles | pass | `make gate-smoke` |
-| the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks | pass | `make gate-reset` |
+| synthesized default cluster (netlist of `make synth` at revision 5d34f6c, 750,100 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks, 17,728 cycles, 147 s | pass | `make gate-smoke` |
+| the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 12 s | pass | `make gate-reset` |
 | equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 106 s on 4 threads, guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster with its RTL, the RAM macros compared at their pins | equivalent in 222 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 

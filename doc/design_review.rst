@@ -120,7 +120,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor
      - Layout runs unit by unit or at reduced sizes, as the README states.
-     - ``make pnr``: one core whole at the default build (133,891 cells after layout) and the cluster at the minimal build, each with every net routed, no DRC violation and no negative slack at the slow and fast corners. The whole default cluster was stopped in global placement after 10 minutes, because its progress projected past an hour
+     - ``make pnr``: one core whole at the default build (133,891 cells after layout) and the cluster at the minimal build, each with every net routed, no DRC violation and no negative slack at the slow and fast corners. The whole default cluster was laid out in neither of two attempts: the first was stopped in global placement after 10 minutes, and the second ended with congestion in global routing after 60 minutes, with +90 ps setup and +25 ps hold estimated from placement after the clock tree
    * - R2-1
      - A byte store's merge reads word W, a store of the next bundle or an external write then writes W, and the merge's write-back restores the stale word. Two sub-word stores of one bundle to W each merge into the old word, so one is lost.
      - serious

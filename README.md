@@ -123,6 +123,17 @@ The figures of `make synth` were measured at revision 5d34f6c, with the default 
 | one core, default build | 133,891 cells, 12 macros, 54,837 um2, 48.6% | 136,141 of 136,141, 0 | +84.5 ps, +30.1 ps (0, 0) | +784.6 ps, +7.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 | cluster at the minimal build (1 core, 2 units, 32 registers) | 145,687 cells, 12 macros, 56,640 um2, 49.2% | 146,279 of 146,279, 0 | +368.6 ps, +40.2 ps (0, 0) | +1,121.1 ps, +16.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
+The whole default cluster was placed and given its clock tree, but global routing ended with congestion, 60 minutes after the start (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, revision 5d34f6c, 4 threads on a machine shared with other jobs). It has no routed figures. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
+
+| stage of the whole default cluster | wall time | figures |
+|---|---|---|
+| floorplan, macro placement, taps, power grid | 2 min 51 s | 750,100 cells and 48 macros on a die of 748.7 by 748.7 um, 45% utilization |
+| pin placement and global placement, timing and routability driven | 14 min 51 s | final overflow 0.098, wire length 8.11 m, 6.6% of cell area added by timing repair. Setup -562 ps (TNS -790 ns) |
+| resizing | 1 min 13 s | 6,234 buffers, 2,902 cells resized. Setup -859 ps (TNS -635 ns) |
+| detailed placement | 2 min 55 s | largest move 89.1 um. Setup -1,816 ps (TNS -4,686 ns), on the load data path from a data TCM macro to the register file |
+| clock tree and timing repair | 13 min 25 s | 97,110 clock sinks, 5,127 clock buffers, skew 28.5 ps as built. Setup +90 ps, hold +25 ps, with 157,841 hold buffers, 1,041,040 instances in all |
+| global routing | 24 min 7 s, failed | overflow of 790,302 tracks on the first routes and 78,888 after 30 extra rounds. 6% of the die was above the routable capacity (152% at most), and 5,293 nets had to cross 5,260 tracks beside a data TCM macro of core 2 |
+
 | check | result | target | make target |
 |---|---|---|---|
 | synthesized default cluster (netlist of `make synth` at revision 5d34f6c, 750,100 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks, 17,728 cycles, 147 s | pass | `make gate-smoke` |
@@ -157,6 +168,6 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | review of the abort and the rights change | the transfer abort and the firewall's host rights changed the specification without a separate review round by reviewers who had no part in them |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
-| layout | the whole default cluster (627,507 cells with the flow's cell list, 48 RAM macros) was not laid out: after 10 minutes on 4 threads it was in global placement, which projects well past an hour, so `make pnr` lays out the cluster at the minimal build. Its timing is known from synthesis only. The layouts, the gate-level runs and the equivalence proofs above were made before the tied-input cells were kept out of mapping (about 21% more cells in a core) and before the constraints took the 10 ns TCK, and have not been made again. The flow now gets the same cell list as synthesis (`DONT_USE_CELLS`) |
+| layout | the whole default cluster was laid out in neither of two attempts. The first was stopped in global placement after 10 minutes. The second ended with congestion in global routing after 60 minutes (table above). Its best figures are those after the clock tree, +90 ps setup and +25 ps hold, estimated from placement. The 157,841 hold buffers (15% of the instances) and the spacing of the macros beside core 2's data TCM are the likely causes, which no further run has confirmed. `make pnr` therefore lays out the cluster at the minimal build, and the whole cluster's timing is known from synthesis and placement only. The layouts and the equivalence proofs above were made before the tied-input cells were kept out of mapping (about 21% more cells in a core) and before the constraints took the 10 ns TCK, and have not been made again. The flow now gets the same cell list as synthesis (`DONT_USE_CELLS`) |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically, and the core's layout carries about 18,000 hold buffers |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

@@ -5,8 +5,8 @@ PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-# The whole default cluster does not finish within an hour, so the cluster is
-# laid out at the minimal build, synthesized by the same recipe in a folder of
+# The whole default cluster fails global routing on congestion after an hour,
+# so the cluster is laid out at the minimal build, synthesized by the same recipe in a folder of
 # its own. PNR_CLUSTER_BUILD=default takes the whole cluster.
 PNR_CLUSTER_BUILD ?= minimal
 pnr_build = $(if $(filter pg_cluster,$(1)),$(PNR_CLUSTER_BUILD),default)

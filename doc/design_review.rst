@@ -194,15 +194,15 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - CR-3
      - A chain that the host starts before boot keeps core 0's repair port busy. Responses come in order per initiator, so the guard's marker write and read-back are answered only after the chain's owed responses, and core 0's own load waits for the controller. A chain that outlasts BARRIER_LIMIT gets a healthy core 0 stopped at the barrier without GUARD_PASS, set self-repair failed, and its task moved to a spare. The specification says that such a chain can run on into boot, but not that it delays its core's local phase, nor how the local phase's accesses share the port with it.
      - minor
-     - None made. Boot should either abort every running host chain when it starts, or the interface chapter should state that CTRL.BOOT or CTRL.FETCH with a busy controller delays that core's local phase and can fail the core. Until then the tests leave the stopped core's GUARD_PASS unchecked where the order on the port is free.
+     - The interface chapter (Boot sequence) states that a host chain still running at boot delays its core's guard and loads, and that one outlasting BARRIER_LIMIT gets the core stopped and set self-repair failed. The design is unchanged, and the tests leave the stopped core's GUARD_PASS unchecked where the order on the port is free.
      - ``cr_abort_write_burst`` and ``cr_abort_last_descriptor`` at default and minimal, passing with that check left out (core 0 ends with DEFECT 0x10F)
    * - CR-4
      - The host's chain on core 0 ends with a firewall refusal during boot, before core 0's own load. The transfer descriptor section says that the coordinator sees every chain failure, and the boot sequence says that a failed transfer makes its core self-repair failed, so the text can be read as failing a healthy core for the host's chain. Neither says whether the coordinator's later transfers on the same controller keep the chain's ERROR in XFER_0 STATUS.
      - minor
-     - None made. The specification must say that only the coordinator's own transfers fail a core. ``cr_host_chain_rights`` takes that reading and does not check XFER_0 STATUS after the core's load.
+     - The interface chapter (Boot sequence) states that only the coordinator's own transfers fail a core and that its later transfers replace the controller's STATUS. ``cr_host_chain_rights`` takes that reading and does not check XFER_0 STATUS after the core's load.
      - ``cr_host_chain_rights`` at default and minimal, passing
    * - CR-5
      - Software enables interrupt sources 23 and 24 for a chain it started and then sets CTRL.FETCH. The barrier stops the core and aborts the chain, and an aborted run raises neither event, so software that waits for its chain's interrupt waits forever.
      - minor
-     - None in the design, because the host learns that boot has ended from IRQ_STATUS bit 0 and can read STATUS.ABORTED then. The interface chapter should say so beside source 23.
+     - None in the design, because the host learns that boot has ended from IRQ_STATUS bit 0 and can read STATUS.ABORTED then. The interface chapter says so beside sources 23 and 24.
      - ``cr_abort_write_burst`` and ``cr_abort_last_descriptor`` at default and minimal, which check that neither source is raised, passing

@@ -545,9 +545,9 @@ Boot sequence
 
 Boot starts in the first cycle after reset release when ``boot_auto`` is high, or when the host sets CTRL.BOOT or CTRL.FETCH. STATUS.BUSY is set and DONE and ERROR are cleared. With ``boot_auto`` or FETCH the coordinator first reads the header and the entries from BOOT_TABLE into NUM_TASKS and the task registers. Task *t* starts on core REMAP_t (identity after reset).
 
-The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle.
+The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle. A chain that the host started and that still runs when boot starts keeps its core's repair port, and responses return in order per initiator, so that core's guard and image loads wait behind the chain. A chain that outlasts BARRIER_LIMIT therefore gets its core stopped at the barrier and set self-repair failed, and the chain is aborted. Software should let its chains end before it sets CTRL.BOOT or CTRL.FETCH.
 
-Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer makes its core self-repair failed, and its task is rebound to another core. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. The boot that ends at once on a bad task table is described under Task table above.
+Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. The boot that ends at once on a bad task table is described under Task table above.
 
 Interrupts
 ----------
@@ -594,7 +594,7 @@ The interrupt controller has 32 sources, each with a pending bit in IRQ_PENDING 
      - never pending
      -
 
-Transfers that the coordinator starts during boot raise neither source 23 nor 24. The same events still set their IRQ_STATUS bits for the host, which IRQ_PENDING does not affect.
+Transfers that the coordinator starts during boot raise neither source 23 nor 24. A chain that is aborted (STATUS.ABORTED) raises neither source either, so software that waits for a chain it started across a boot should also take IRQ_STATUS bit 0 and then read the controller's STATUS. The same events still set their IRQ_STATUS bits for the host, which IRQ_PENDING does not affect.
 
 IRQ_ROUTE_s routes source *s* to task TASK, and so to the core that runs it through the remap table, which is read at the time of delivery. An interrupt therefore follows its task when the task is rebound to another core. Among the pending sources with ENABLE set that are routed to a running core's task, the one with the highest PRIORITY is offered to the core, the lowest source number first on a tie. A core takes the offered interrupt at its next eligible bundle boundary (:doc:`isa`). Its pending bit is then cleared, EPC and CAUSE are written, the interrupt mask is set and the core continues at ``VBASE + 4*(s+1)`` modulo PTCM_DEPTH. A source routed to a task whose core is not running, or that no core runs, stays pending. A task number at or above NUM_CORES names no task. A line's pending bit is set at most four cycles after its rising edge at the pin, an event's in the cycle after the event, and a pending source is offered to its core at most three cycles after its bit is set, or after the change of route, enable, remap or running state that makes it eligible. A line that is high when ``rst_n`` is released becomes pending, because the synchroniser leaves reset low and so sees a rising edge.
 

@@ -163,7 +163,7 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | coverage at four builds | the verilation of the top-level testbench at the default build did not finish within 29 minutes of CPU time (62 minutes wall, 2.3 GB), while the design with its checkers alone verilates in 44 s, so `make coverage` in CI merges the minimal build and the unit testbenches only, and the default, heterogeneous and maximal builds have no coverage run. The per-bit forces of the fault plant, which grow with cores and units squared, are the suspected cause and have not been confirmed. `make test-verilator` still builds at Verilator's -Os |
 | cover points not reached | 11 of 114 cover points, listed in `dv/known_failures.txt`: the router's forwarding wait and an unrepairable operation in delay-only mode, a full route FIFO at a crossbar target (reached with some random initial states only), a delayed MFSR of CYCLE, three engine outcomes at the top level, and the transfer controller's abort and error events. Their tests run in the simulator, where no coverage is counted, or at builds that the coverage target does not build |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
-| host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and load wait behind it and a long chain gets a healthy core stopped at the barrier (CR-3). Whether a host chain's error fails its core (CR-4) is not settled in the specification, and an aborted chain raises no interrupt (CR-5) |
+| host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
 | layout | the whole default cluster was laid out in neither of two attempts. The first was stopped in global placement after 10 minutes. The second ended with congestion in global routing after 60 minutes (table above). Its best figures are those after the clock tree, +90 ps setup and +25 ps hold, estimated from placement. The 157,841 hold buffers (15% of the instances) and the spacing of the macros beside core 2's data TCM are the likely causes, which no further run has confirmed. `make pnr` therefore lays out the cluster at the minimal build, and the whole cluster's timing is known from synthesis and placement only. |

@@ -1,7 +1,7 @@
 # one-line RTL mutants: these are deliberate test bugs, each applied to a copy of the tree under build/mutants.
 # A row runs the one test named in its test column, or its equivalence proof (proofs.tsv).
 
-.PHONY: mutants mutants-ci mutants-proofs mutants-pick
+.PHONY: mutants mutants-ci mutants-proofs mutants-proofs-stale mutants-stale mutants-pick
 
 MUTANT_JOBS ?= 2
 mutant_run = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
@@ -10,9 +10,31 @@ mutant_run = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mut
 mutants:
 	$(mutant_run) --all
 
-# the proofs alone, with no recorded verdict taken over; their verdicts and keys go into the table
-mutants-proofs:
-	$(mutant_run) $(shell awk '!/^#/ { print $$1 }' dv/mutants/proofs.tsv)
+# the proofs alone, with no recorded verdict taken over, one make target a proof; their verdicts, keys
+# and times go into the table. mutants-proofs-stale runs only those whose key no longer matches.
+MUTANT_PROOF_OUTCOMES := $(or $(BUILD),build)/mutants/proof_outcomes
+ifneq ($(filter mutants-proofs,$(MAKECMDGOALS)),)
+MUTANT_PROOF_ROWS := $(shell awk '!/^#/ { print $$1 }' dv/mutants/proofs.tsv)
+endif
+ifneq ($(filter mutants-proofs-stale,$(MAKECMDGOALS)),)
+MUTANT_PROOF_ROWS := $(shell python3 dv/mutants/mutants.py stale --ids)
+ifneq ($(.SHELLSTATUS),0)
+$(error the proof keys could not be worked out, so the stale proofs are not known)
+endif
+endif
+
+$(MUTANT_PROOF_OUTCOMES)/%.outcome: dv-force
+	@rm -f $@
+	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \
+	  --outcomes $(MUTANT_PROOF_OUTCOMES)
+
+mutants-proofs mutants-proofs-stale: $(foreach row,$(MUTANT_PROOF_ROWS),$(MUTANT_PROOF_OUTCOMES)/$(row).outcome)
+	@$(if $(MUTANT_PROOF_ROWS),python3 dv/mutants/mutants.py record --outcomes $(MUTANT_PROOF_OUTCOMES) \
+	  $(MUTANT_PROOF_ROWS),echo "mutant proofs: every recorded key matches, none run")
+
+# the proofs that make mutants-ci runs again, printed before any row starts
+mutants-stale:
+	@python3 dv/mutants/mutants.py stale
 
 # the cheapest catching test of each row in ROWS, from its unit's list in units.tsv, kept in the table
 mutants-pick:
@@ -27,7 +49,8 @@ MUTANT_CI_ROWS := $(shell python3 dv/mutants/mutants.py list)
 # proofs that must run again and tests at the larger builds
 MUTANT_CI_LONG := $(foreach row,$(shell python3 dv/mutants/mutants.py list --long),$(MUTANT_OUTCOMES)/$(row).outcome)
 
-$(MUTANT_OUTCOMES)/%.outcome: dv-force
+$(MUTANT_OUTCOMES)/%.outcome: dv-force | mutants-stale
+	@rm -f $@
 	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \
 	  --outcomes $(MUTANT_OUTCOMES) --recorded-proofs
 
@@ -35,6 +58,6 @@ $(MUTANT_OUTCOMES)/%.outcome: dv-force
 MUTANT_CI_BASELINE := $(shell python3 dv/mutants/mutants.py list --baseline $(or $(BUILD),build))
 endif
 
-mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome) $(MUTANT_CI_BASELINE)
+mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome) $(MUTANT_CI_BASELINE) | mutants-stale
 	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) --baseline $(or $(BUILD),build) \
 	  $(MUTANT_CI_ROWS)

@@ -18,6 +18,10 @@ the note column, ahead of any "; waived ..." text.
 
 pick: runs a row against the catching tests of its unit in order, cheapest
 first, and keeps the first test that kills it in the row.
+
+stale: lists the proof rows whose recorded key no longer matches, with the
+time of each one's last proof. depends: lists the proof rows whose key a change
+of the named files changes.
 """
 
 import argparse
@@ -29,6 +33,7 @@ import inspect
 import json
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -343,25 +348,29 @@ DEFINE = re.compile(r"^\s*`define\s+(\w+)")
 MACRO = re.compile(r"`(\w+)")
 
 
-def rtl_digest(top=None, cut=()):
-    """Hash of the RTL sources below top, without the cut modules: the part a proof depends on.
-    Without a top, every RTL source counts."""
+def rtl_sources(top=None, cut=()):
+    """The RTL sources below top, without the cut modules. Without a top, every RTL source."""
     files = {}
     for path in sorted(ROOT.glob("rtl/*/*.v")):
         text = path.read_text()
         for name in MODULE.findall(text):
             files[name] = (path, set(INSTANCE.findall(text)))
     if top is None:
-        chosen = sorted({path for path, _ in files.values()})
-    else:
-        reached, queue = set(), [top]
-        while queue:
-            name = queue.pop()
-            if name in reached or name not in files or name in cut:
-                continue
-            reached.add(name)
-            queue.extend(files[name][1])
-        chosen = sorted({files[name][0] for name in reached})
+        return sorted({path for path, _ in files.values()})
+    reached, queue = set(), [top]
+    while queue:
+        name = queue.pop()
+        if name in reached or name not in files or name in cut:
+            continue
+        reached.add(name)
+        queue.extend(files[name][1])
+    return sorted({files[name][0] for name in reached})
+
+
+def rtl_digest(top=None, cut=()):
+    """Hash of the RTL sources below top, without the cut modules: the part a proof depends on.
+    Without a top, every RTL source counts."""
+    chosen = rtl_sources(top, cut)
     digest = hashlib.sha256()
     for path in chosen:
         digest.update(path.read_bytes())
@@ -532,13 +541,22 @@ def run_test(workdir, test, timeout, pattern):
     return f"killed by {run_name(failed[0], build)}"
 
 
-def attempt(row, timeout, pattern, proof):
-    """Outcome of one row, as written into its note."""
+def attempt(row, timeout, pattern, proof, cpu=True):
+    """Outcome of one row, as written into its note. A proof's outcome ends with its wall time and,
+    with cpu, the CPU time of its processes, which is only right while this process runs no other row."""
     workdir = ROOT / "build" / "mutants" / row["id"]
     if not apply(row, workdir):
         return "line gone, not run"
     if proof:
-        return prove(row, workdir, *proof, timeout)
+        started = time.monotonic()
+        before = resource.getrusage(resource.RUSAGE_CHILDREN)
+        outcome = prove(row, workdir, *proof, timeout)
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        outcome += f", {time.monotonic() - started:.0f} s wall"
+        if cpu:
+            used = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+            outcome += f", {used:.0f} s CPU"
+        return outcome
     outcome = run_test(workdir, row["test"], timeout, pattern)
     # the compiled models are removed for their size
     shutil.rmtree(workdir / "build" / "models", ignore_errors=True)
@@ -594,22 +612,69 @@ def waiver(note):
     return reason if reason.startswith("waived") else ""
 
 
+RECORDED_KEY = re.compile(r", key ([0-9a-f]+)(?:,|$)")
+RECORDED_TIME = re.compile(r", (\d+) s wall(?:, (\d+) s CPU)?")
+
+
 def recorded(row, proven):
     """The recorded verdict of a proved row when its key still matches."""
     if row["id"] not in proven or not row["note"].startswith("equivalent"):
         return None
     outcome = row["note"].partition("; ")[0]
-    return outcome if outcome.endswith(f", key {proof_key(row, *proven[row['id']])}") else None
+    match = RECORDED_KEY.search(outcome)
+    return outcome if match and match.group(1) == proof_key(row, *proven[row["id"]]) else None
 
 
-def outcome_of(row, timeout, pattern, proven, recorded_proofs):
+def recorded_time(row):
+    """Wall and CPU time of the last recorded proof of a row, as text."""
+    match = RECORDED_TIME.search(row["note"].partition("; ")[0])
+    if not match:
+        return "no time recorded"
+    return f"{match.group(1)} s wall" + (f", {match.group(2)} s CPU" if match.group(2) else "")
+
+
+def stale(rows, quiet):
+    """Prints the proof rows whose recorded verdict no longer holds under their key, and so run again."""
+    proven = proofs()
+    chosen = [row for row in rows if row["id"] in proven and not recorded(row, proven)]
+    if quiet:
+        print(" ".join(row["id"] for row in chosen))
+        return 0
+    if not chosen:
+        print("mutant proofs: every recorded key matches, no proof runs again")
+        return 0
+    print(f"mutant proofs: {len(chosen)} keys no longer match, so these proofs run again "
+          f"(time of the last recorded proof):")
+    for row in chosen:
+        print(f"  {row['id']} {row['file']}:{row['line']} on {proven[row['id']][0]}: {recorded_time(row)}")
+    return 0
+
+
+def depending(names):
+    """Proof rows whose key changes when one of the named files changes: the mutated file, or a
+    source below the proof's top that is not cut out. An include file reaches every row."""
+    paths = {(ROOT / name).resolve() for name in names}
+    found = []
+    for row in read_table():
+        proof = proofs().get(row["id"])
+        if not proof:
+            continue
+        reached = {path.resolve() for path in rtl_sources(proof[0], proof[2])}
+        reached.add((ROOT / row["file"]).resolve())
+        if paths & reached or any(path.suffix == ".vh" for path in paths):
+            found.append(row["id"])
+    print(" ".join(found))
+    return 0
+
+
+def outcome_of(row, timeout, pattern, proven, recorded_proofs, cpu=True):
     """Outcome of one row and whether it was taken over from the table."""
     if recorded_proofs:
         # proofs take minutes each, so a quick run keeps a verdict recorded under the same key
         note = recorded(row, proven)
         if note:
             return note.partition("; ")[0], True
-    return attempt(row, timeout, pattern, proven.get(row["id"])), False
+    return attempt(row, timeout, pattern, proven.get(row["id"]), cpu), False
 
 
 def selection(rows, selected, run_all):
@@ -695,7 +760,7 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
     chosen.sort(key=lambda row: row["id"] not in proven)
 
     def one(row):
-        outcome, kept = outcome_of(row, timeout, pattern, proven, recorded_proofs)
+        outcome, kept = outcome_of(row, timeout, pattern, proven, recorded_proofs, jobs == 1)
         if outcome == f"killed by {row['test']}" and row["test"] in failing:
             outcome = f"no verdict: {row['test']} fails without the mutant"
         reason = waiver(row["note"])
@@ -797,6 +862,10 @@ def main():
     list_parser.add_argument("--all", action="store_true")
     list_parser.add_argument("--long", action="store_true", help="only the rows that are expected to run long")
     list_parser.add_argument("--baseline", help="result files, below this build folder, of the catching tests")
+    stale_parser = sub.add_parser("stale", help="proof rows whose recorded key no longer matches")
+    stale_parser.add_argument("--ids", action="store_true", help="only their ids, on one line")
+    depends_parser = sub.add_parser("depends", help="proof rows whose key a change of these files changes")
+    depends_parser.add_argument("files", nargs="+")
     sub.add_parser("follow", help="rows whose line moved follow their old text")
     pick_parser = sub.add_parser("pick", help="first test of the list, or of the unit, that kills each row")
     pick_parser.add_argument("ids", nargs="+")
@@ -834,6 +903,10 @@ def main():
         return 0
     if args.command == "one":
         return run_one(args.id, args.timeout, args.outcomes, args.recorded_proofs)
+    if args.command == "stale":
+        return stale(selection(read_table(), [], False), args.ids)
+    if args.command == "depends":
+        return depending(args.files)
     if args.command == "follow":
         return follow()
     if args.command == "pick":

@@ -10,11 +10,12 @@ mutant_run = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mut
 mutants:
 	$(mutant_run) --all
 
-# the proofs alone, with no recorded verdict taken over, one make target a proof; their verdicts, keys
-# and times go into the table. mutants-proofs-stale runs only those whose key no longer matches.
+# the proofs alone (or those in ROWS), with no recorded verdict taken over, one make target a proof; their
+# verdicts, keys and times go into the table. mutants-proofs-stale runs only those whose key no longer matches.
 MUTANT_PROOF_OUTCOMES := $(or $(BUILD),build)/mutants/proof_outcomes
 ifneq ($(filter mutants-proofs,$(MAKECMDGOALS)),)
-MUTANT_PROOF_ROWS := $(shell awk '!/^#/ { print $$1 }' dv/mutants/proofs.tsv)
+MUTANT_PROOF_ALL := $(shell awk '!/^#/ { print $$1 }' dv/mutants/proofs.tsv)
+MUTANT_PROOF_ROWS := $(if $(ROWS),$(filter $(MUTANT_PROOF_ALL),$(ROWS)),$(MUTANT_PROOF_ALL))
 endif
 ifneq ($(filter mutants-proofs-stale,$(MAKECMDGOALS)),)
 MUTANT_PROOF_ROWS := $(shell python3 dv/mutants/mutants.py stale --ids)

@@ -612,6 +612,15 @@ def waiver(note):
     return reason if reason.startswith("waived") else ""
 
 
+def kept_remark(note, outcome):
+    """Text after the outcome that a new outcome keeps: a waiver, or the reason written beside an
+    equivalence for as long as the row stays proved."""
+    reason = note.partition("; ")[2]
+    if reason.startswith("waived") or (note.startswith("equivalent") and outcome.startswith("equivalent")):
+        return reason
+    return ""
+
+
 RECORDED_KEY = re.compile(r", key ([0-9a-f]+)(?:,|$)")
 RECORDED_TIME = re.compile(r", (\d+) s wall(?:, (\d+) s CPU)?")
 
@@ -699,7 +708,7 @@ def summary(rows, chosen, outcomes):
     """Writes the outcomes into the table, prints the counts and returns the exit code.
     A row left open fails, unless the known-failures file lists it."""
     for row, outcome in zip(chosen, outcomes):
-        reason = waiver(row["note"])
+        reason = kept_remark(row["note"], outcome)
         row["note"] = outcome + (f"; {reason}" if reason else "")
     with table_lock():
         changed = {row["id"]: row for row in chosen}
@@ -763,7 +772,7 @@ def run(selected, timeout, run_all, jobs, recorded_proofs):
         outcome, kept = outcome_of(row, timeout, pattern, proven, recorded_proofs, jobs == 1)
         if outcome == f"killed by {row['test']}" and row["test"] in failing:
             outcome = f"no verdict: {row['test']} fails without the mutant"
-        reason = waiver(row["note"])
+        reason = kept_remark(row["note"], outcome)
         with lock:
             if kept:
                 print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)

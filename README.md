@@ -90,6 +90,7 @@ Outside CI:
 | `make selftest-topoff`, `make selftest-signatures` | regenerate the top-off pattern table `rtl/core/pg_selftest_topoff.v` by fault simulation and SAT of the synthesized operators, and the expected-signature table `rtl/core/pg_selftest_signatures.v` from the reference model |
 | `make selftest-topoff-boot` | a boot at the default build with a shifter netlist fault that only the top-off patterns find, which diagnosis must localize |
 | `make mutants`, `make mutants-proofs`, `make mutants-pick ROWS=...` | the whole mutant table, its equivalence proofs, and the search for the cheapest catching test of new rows. Rows for new lines are drawn with `python3 dv/mutants/mutants.py draw N --files FILE... --since REV` and committed before they run |
+| `make mutants-proofs-stale` | only the equivalence proofs whose recorded key no longer matches, which an RTL change causes; `make mutants-stale` lists them with the time of their last proof |
 
 The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1, 2, 32), maximal (8, 8, 64) and heterogeneous (3 cores, 4 units, 32 registers, core 1 with a single multiplier).
 

@@ -832,7 +832,7 @@ Rows listed in ``dv/mutants/proofs.tsv`` are checked by a sequential equivalence
 
 A proof's cost is mostly in turning the miter into an and-inverter graph, and it grows with wide indexed part-selects (the 16,384-bit read-out of the repair blocks, the 2,048-bit task table), so the modules cut out are chosen to keep every proof well under the limit. Cutting a module keeps its inputs as compared outputs, so a signal path from the mutated line is still observed. A parameter is not a port, though, so where the mutation acts on a parameter at least one module that reads it stays in the proof. For M83, which changes the first assignment of the function that builds the cluster's ``OPS``, that module is ``pg_regs``, whose capability words read ``OPS``. A line change that does alter ``OPS`` (the ALU bit of every unit cleared) was found not equivalent under M83's settings in a run by hand, which is not part of CI. Cutting more can also give a difference that only the free outputs of a cut module make possible. M03 with ``pg_host`` and ``pg_firewall`` cut out as well found one, and is equivalent with both kept, so both stay in its proof.
 
-In the last runs of ``make -j2 mutants-proofs-stale`` and ``make -j2 mutants-proofs`` on eight cores under a load of about 30, every proof took from 29 s to 186 s of wall time (M27 the longest), and the note of each row gives its own wall and CPU time. ``make -j2 mutants-ci`` with every key current took 7 min 6 s of wall time and 826 s of CPU time from an empty build folder, with the catching tests on the tree without a mutant.
+In the last runs of ``make -j2 mutants-proofs-stale`` and ``make -j2 mutants-proofs`` on eight cores under a load of about 30, every proof took from 29 s to 186 s of wall time (M27 the longest), and the note of each row gives its own wall and CPU time. ``make -j2 mutants-ci`` with every key current took 7 min 6 s of wall time and 826 s of CPU time from an empty build folder, with the catching tests on the tree without a mutant, and ``make -j1 mutants-ci`` took 10 min 18 s and 797 s.
 
 Outcomes by unit after the last run of ``make mutants-ci``, in which every recorded proof was taken over under its key:
 

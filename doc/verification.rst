@@ -830,7 +830,7 @@ A row is killed when its test fails for any reason but a build error (the simula
 
 Rows listed in ``dv/mutants/proofs.tsv`` are checked by a sequential equivalence proof instead of a test. The proof reads the original and the mutated tree at the given top, parameters and defines, removes the instances of the named modules (exact module names) so that their ports become free inputs and compared outputs, and builds a miter of the two copies with shared inputs. rst_n is held low in the first cycle, and every register without a reset starts at zero. SymbiYosys checks the first cycle and writes the model, ABC merges the registers that provably hold the same value in both copies (signal correspondence), and PDR then proves that the outputs never differ, or SAT where no register is left. A proof is done at a reduced size, and the note names the top, the modules cut out and the parameters. A top with a second clock or with both clock edges is proved with every clock a free input. Each verdict is recorded with a key, a hash over the mutated line and its text, the proof's settings, the RTL sources below the top without the modules cut out, the macro definitions that they use, the code that builds and runs the proof, and the prover's version. ``make mutants-ci`` takes a recorded verdict over only while its key matches, and runs the proof again otherwise. Before any row starts, it prints the proofs whose key no longer matches, each with the wall and CPU time of its last recorded proof, so that a landing that changes the RTL sees which proofs CI will run and roughly what they cost. A proof that reaches no verdict within the limit of 900 s is open and fails the step. ``make mutants-proofs`` runs every proof again, and ``make mutants-proofs-stale`` only those whose key no longer matches. Both run one make target a proof and write the verdict, the key and the times into the note. ``mutants.py depends FILE...`` lists the proof rows whose key a change of the named files changes.
 
-A proof's cost is mostly in turning the miter into an and-inverter graph, and it grows with wide indexed part-selects (the 16,384-bit read-out of the repair blocks, the 2,048-bit task table), so the modules cut out are chosen to keep every proof well under the limit. Cutting a module keeps its inputs as compared outputs, so a signal path from the mutated line is still observed. A parameter is not a port, though, so where the mutation acts on a parameter at least one module that reads it stays in the proof. For M83, which changes the first assignment of the function that builds the cluster's ``OPS``, that module is ``pg_regs``, whose capability words read ``OPS``. A line change that does alter ``OPS`` (the ALU bit of every unit cleared) was found not equivalent under M83's settings in a run by hand, which is not part of CI. Cutting more can also give a difference that only the free outputs of a cut module make possible. M03 with ``pg_host`` and ``pg_firewall`` cut out as well found one, and is equivalent with both kept, so both stay in its proof.
+A proof's cost is mostly in turning the miter into an and-inverter graph, and it grows with wide indexed part-selects (the 16,384-bit read-out of the repair blocks, the 2,048-bit task table), so the modules cut out are chosen to keep every proof well under the limit. Cutting a module keeps its inputs as compared outputs, so a signal path from the mutated line is still observed. A parameter is not a port, though, so where the mutation acts on a parameter at least one module that reads it stays in the proof. For M83, which changes the first assignment of the function that builds the cluster's ``OPS``, that module is ``pg_regs``, whose capability words read ``OPS``. In runs by hand, which are not part of CI, a line change that does alter behaviour was found not equivalent under the settings of each row whose settings last changed: M83 with the ALU bit of every unit cleared in ``OPS``, M03 with ``access_valid_reg`` never loaded, and M23 with the two arms of the fetch length swapped. Cutting more can also give a difference that only the free outputs of a cut module make possible. M03 with ``pg_host`` and ``pg_firewall`` cut out as well found one, and is equivalent with both kept, so both stay in its proof.
 
 In the last runs of ``make -j2 mutants-proofs-stale`` and ``make -j2 mutants-proofs`` on eight cores under a load of about 30, every proof took from 29 s to 186 s of wall time (M27 the longest), and the note of each row gives its own wall and CPU time. ``make -j2 mutants-ci`` with every key current took 7 min 6 s of wall time and 826 s of CPU time from an empty build folder, with the catching tests on the tree without a mutant, and ``make -j1 mutants-ci`` took 10 min 18 s and 797 s.
 

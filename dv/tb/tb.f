@@ -16,6 +16,13 @@ dv/checkers/pg_coord_checker.sv
 dv/checkers/pg_xbar_checker.sv
 dv/checkers/pg_firewall_checker.sv
 dv/checkers/pg_engine_checker.sv
+dv/checkers/pg_frontend_checker.sv
+dv/checkers/pg_exec_checker.sv
+dv/checkers/pg_lsu_checker.sv
+dv/checkers/pg_host_checker.sv
+dv/checkers/pg_repair_port_checker.sv
+dv/checkers/pg_axi_mgr_checker.sv
+dv/checkers/pg_fifo_checker.sv
 dv/checkers/pg_cover_router.sv
 dv/checkers/pg_cover_engine.sv
 dv/checkers/pg_cover_coord.sv

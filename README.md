@@ -114,15 +114,15 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 31,998 cycles with 4 cores, 40,380 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,701 at six, 6,655 at eight) | under 16,000 at six units | `make unit-engine` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +326.6 ps (EX1 execute, every other stage +346 ps or more), 114,927 cells, area 51,934 um2 | no negative slack | `make synth-core` |
-| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +162 ps (EX1), 750,100 cells with 48 RAM macros, area 247,872 um2, none with two inputs on one net; self-test units +1,163 ps. 6 min 24 s with 4 synthesis threads | no negative slack | `make synth` (`SYNTH_JOBS=4`) |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +171.5 ps (EX2), 715,390 cells with 96,453 registers and 48 RAM macros, area 245,635 um2, none with two inputs on one net; self-test units +1,017 ps. 9 min with 3 synthesis threads | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The figures of `make synth-core` were measured on the RTL of revision 1c98c32, and those of `make synth` at revision 5d34f6c, whose RTL is that of 1c98c32. Those of `make synth-engine` were measured before the split MFSR capture (one 32-bit register in decode) and the transfer abort landed. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of -18.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. Both rows were made on the RTL of revision 1c98c32, the core's in 14 minutes and the cluster's in 12 minutes on two threads (`PNR_JOBS=2`). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth-core` were measured on the RTL of revision 1c98c32, whose core is that of the final RTL (revision 4e202ac). Those of `make synth` were measured on the final RTL, and those of `make synth-engine` before the split MFSR capture (one 32-bit register in decode) and the transfer abort landed. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of -18.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. The core's row was made on revision 1c98c32 in 14 minutes on two threads, and the cluster's on the final RTL in 10 minutes on three (`PNR_JOBS`). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
 | one core, default build, `make pnr-pg_core` | 155,801 cells, 12 macros, 56,358 um2, 48.5% | 158,157 of 158,157, 0 | +159.6 ps, +37.5 ps (0, 0) | +748.9 ps, +15.9 ps (0, 0) | every net routed, no DRC violation, no negative slack |
-| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 156,243 cells, 12 macros, 57,633 um2, 49.0% | 156,804 of 156,804, 0 | +493.7 ps, +22.6 ps (0, 0) | +1,257.6 ps, +16.7 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 160,361 cells, 12 macros, 58,069 um2, 49.4% | 160,273 of 160,273, 0 | +369.7 ps, +46.7 ps (0, 0) | +1,181.2 ps, +17.0 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
 The whole default cluster was placed and given its clock tree, but global routing ended with congestion, 60 minutes after the start (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, revision 5d34f6c, 4 threads on a machine shared with other jobs). It has no routed figures. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
 
@@ -137,10 +137,10 @@ The whole default cluster was placed and given its clock tree, but global routin
 
 | check | result | target | make target |
 |---|---|---|---|
-| synthesized default cluster (netlist of `make synth` at revision 5d34f6c, 750,100 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks, 17,728 cycles, 147 s | pass | `make gate-smoke` |
+| synthesized default cluster (netlist of `make synth` on the final RTL, 715,390 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 12 s | pass | `make gate-reset` |
 | equivalence of the routed netlist of the core with its RTL (revision 1c98c32), the 12 RAM macros compared at their pins | equivalent in 268 s on 2 threads (366 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
-| equivalence of the routed netlist of the minimal cluster with its RTL (revision 1c98c32), the 12 RAM macros compared at their pins | equivalent in 128 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
+| equivalence of the routed netlist of the minimal cluster with its RTL (final RTL), the 12 RAM macros compared at their pins | equivalent in 112 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
 
@@ -168,5 +168,5 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
 | layout | the whole default cluster was laid out in neither of two attempts. The first was stopped in global placement after 10 minutes. The second ended with congestion in global routing after 60 minutes (table above). Its best figures are those after the clock tree, +90 ps setup and +25 ps hold, estimated from placement. The 157,841 hold buffers (15% of the instances) and the spacing of the macros beside core 2's data TCM are the likely causes, which no further run has confirmed. `make pnr` therefore lays out the cluster at the minimal build, and the whole cluster's timing is known from synthesis and placement only. |
-| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. The core's layout carries 30,024 hold buffers (26,888 inserted after the clock tree and 3,136 after global routing), and the minimal cluster's 41,545 (24,987 from clock tree synthesis, where the repair stopped at its buffer limit, and 16,558 after global routing) against 20,251 registers |
+| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. The core's layout carries 30,024 hold buffers (26,888 inserted after the clock tree and 3,136 after global routing), and the minimal cluster's 44,804 (25,433 after the clock tree and 19,371 after global routing) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

@@ -46,6 +46,7 @@
   `include "test_firewall_walk.svh"
   `include "test_mfsr_cycle.svh"
   `include "test_reset_domains.svh"
+  `include "test_review_gaps.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -145,6 +146,10 @@
   `PG_TEST(firewall_walk)
   `PG_TEST(mfsr_cycle_split)
   `PG_TEST(reset_domains)
+  `PG_TEST(kr3_split_hold)
+  `PG_TEST(dr7_fourth_issue)
+  `PG_TEST(r2_6_failed_master)
+  `PG_TEST(dr6_engine_store_pair)
 `endif
 
   task automatic run_test(string name);

@@ -40,12 +40,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - An engine rotation through units 4 and 5 exchanges two stores to one word, so memory keeps the wrong value although the bundle is a permutation.
      - serious
      - The engine never exchanges two stores and marks such a bundle. The router never exchanges them either.
-     - the router side by ``router_split_memory_order`` (two stores to one word behind a faulty result path, in both modes), passing. The engine side by the ``engine_store_pair`` case of ``unit-engine2-1`` to ``unit-engine8-1``, passing
+     - the router side by ``router_split_memory_order`` (two stores to one word behind a faulty result path, in both modes), passing. The engine side by the ``engine_store_pair`` case of ``unit-engine2-1`` to ``unit-engine8-1``, passing, and at the top level by ``dr6_engine_store_pair`` at default (a rebinding boot with the faulty path planted, memory compared with the model, and the bundle's router wait counted as marked), passing
    * - DR-7
      - With two MACs faulty, a bundle of three MACs needs two extra issue cycles, and at 8 units a fourth issue cycle would read its own bundle's results.
      - serious
      - A split takes as many cycles as needed, with operands captured at the original read and completed by older results only.
-     - ``router_multi_cycle_split`` at default, maximal and hetero, passing
+     - ``router_multi_cycle_split`` at default, maximal and hetero, passing. ``dr7_fourth_issue`` at default, a bundle of four MACs with one healthy MAC unit, so four issue cycles, whose delayed MACs read registers that a load and an add of the same bundle write, passing
    * - DR-8
      - A fault in a core's only multiplier leaves the engine marking bundles and reporting done, so the core halts at its first MAC after release.
      - serious
@@ -150,7 +150,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - When the class check comes before the guard, a core that lacks a class for its own task never runs its guard and cannot be master. If no core passes, for example in a one-core cluster whose guard declines, the barrier waits for a master forever.
      - serious
      - The guard runs before the class check, and any core whose guard passed can be master, preferring self-repair done and then the lowest index. With no candidate the tasks are marked unassigned, boot ends and STATUS.ERROR reports it.
-     - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), passing at default, minimal and hetero
+     - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), passing at default, minimal and hetero. ``r2_6_failed_master`` at default: core 0 lacks the multiplier its task needs and every other guard declines, so core 0 is elected, repairs the other cores and swaps its task, passing
    * - KR-1
      - Proposed change: the delayed operations of a split bundle issue with the next bundle when it leaves a capable unit idle and has no dependency on them. With the MACs of units 1 and 3 faulty, bundle A's products into r11 and r13 are delayed. r11 co-issues with bundle B and r13 issues after B, so A's older product overwrites B's add into r13.
      - serious
@@ -165,7 +165,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Under the same change, a bank-conflict hold freezes RR while the rule sends the delayed operation alone, so the delayed operation is dropped.
      - serious
      - None in the design, because the change was withdrawn (KR-4). The split must keep the rule that a hold freezes ID with the operations still pending.
-     - ``make formal``: the router proofs leave ``advance`` free, so a hold between issue cycles is among the proved cases (each operation issues once, at two to four units). No directed test holds the pipeline between the issue cycles of a split
+     - ``make formal``: the router proofs leave ``advance`` free, so a hold between issue cycles is among the proved cases (each operation issues once, at two to four units). ``kr3_split_hold`` at default sweeps a bank-conflict hold across the issue cycles of a split in both modes, checks that the sweep reaches a hold inside the split, and compares results, CYCLES and HOLD_BANK with the model and the cycle-count rule, passing
    * - KR-4
      - The change saves no cycle for the kernels that miss. A delayed multiply that co-issues with the next bundle delivers its product a cycle late to a consumer scheduled at exact latency, and in a FIR every bundle accumulates into all four accumulators, so a delayed accumulate always has a dependent in the next bundle. The FFT misses for another reason (KR-6).
      - serious

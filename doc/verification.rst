@@ -288,6 +288,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - three MACs with the MACs of units 1 and 2 faulty (four MACs, three faulty, at 8 units), and the same bundle with one healthy MAC unit left, which takes three or four issue cycles; the last delayed MAC reads a register its own bundle rewrites
      - DR-7
      - passes at default, maximal and hetero
+   * - ``dr7_fourth_issue``
+     - four MACs with only the first MAC unit healthy, so four issue cycles at six units, beside a load and an add of the same bundle whose registers the delayed MACs read. The load's result reaches the forwarding paths in the fourth issue cycle. Results against the model, FALLBACK_CYCLES 3 and CYCLES by the cycle-count rule, in both modes
+     - DR-7
+     - passes at default
    * - ``router_split_mac_in_flight``
      - a bundle split while the MUL and MAC of the previous bundle are in flight, its delayed MAC reading the MUL result and an ACCRD of the bundle reading the in-flight accumulator
      -
@@ -300,6 +304,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the bank-conflict hold with a value pending on the result path and the write-back path of the same producer faulty
      - DR-4
      - passes at default, maximal and hetero
+   * - ``kr3_split_hold``
+     - two loads of one bank one to four bundles ahead of a bundle that splits with every unit busy, in both modes: the sweep must hold the pipeline inside the split, the delayed add reads an in-flight result and a register its own bundle rewrites, and results, FALLBACK_CYCLES, CYCLES and HOLD_BANK follow the model, the router rules and the cycle-count rule
+     - KR-3
+     - passes at default
    * - ``router_predicated_producers``
      - predicated producers of one register with a faulty write-back path to the older, unpredicated candidate, with and without an idle unit
      - R2-2
@@ -320,6 +328,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the engine alone at 2 to 8 units (below): a rotation with no NOP slot, the two stores of DR-6, random images and fault maps against the permutation invariant and an exhaustive search, and the 1024-bundle time at 6 and 8 units
      - DR-6, DR-21
      - pass at 2 to 8 units
+   * - ``dr6_engine_store_pair``
+     - a rebinding boot in which the store data of one load-store unit comes over a faulty result path and the other unit stores to the same word in the same bundle (lower store on core 0, upper on core 1): memory as the model's, and the router's one wait counted on a marked bundle (FALLBACK_UNMARKED zero)
+     - DR-6
+     - passes at default
    * - ``selftest_operator``, ``selftest_mux_path``, ``selftest_clean`` (``selftest_diagnosis``)
      - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot, with the top-off patterns applied: diagnosis sets exactly the bits of :doc:`repair` (a faulty operator only its own bit, as the forwarding sessions from its unit then pass their values through its shifter or are skipped; a faulty mux the operators of its unit and the paths into its operand from the other units), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
      -
@@ -368,6 +380,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - no core passes its guard (every self-test held, or every ``check_pass`` forced), every task is unassigned and boot ends with STATUS.DONE and STATUS.ERROR, also on the one-core build
      - R2-6
      - ``boot_no_candidate`` passes at default, minimal and hetero, ``boot_all_declined`` at default and minimal
+   * - ``r2_6_failed_master``
+     - core 0 loses every multiplier while its task needs one, and every other guard declines: core 0 is elected although its self-repair failed, repairs the declined cores and swaps its task, with diagnosis, COORD, REMAP, TASK_STATE, DEFECT and results as the model plans them
+     - R2-6
+     - passes at default
    * - ``boot_axi_errors``
      - under AXI backpressure and latency: a program image and a data image that fail once in the local phase load on spare cores, and a data image that always fails costs every master its role and leaves its task unassigned
      -

@@ -387,7 +387,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_axi_errors``
      - under AXI backpressure and latency: a program image and a data image that fail once in the local phase load on spare cores, and a data image that always fails costs every master its role and leaves its task unassigned
      -
-     - passes at minimal. Known failure at default and hetero: the cluster does not take a failed core whose task moved as a spare for the next failed task, and the model does, which the specification leaves open
+     - passes at minimal and hetero. At maximal the last run's log reports no failed check, and its result file was lost when the run list was stopped. Default runs in ``make test``
    * - ``boot_reset_repair``
      - main reset in the middle of self-test and again during the loads, each followed by a host read in the first cycle after release, then a complete boot repair checked as above
      -
@@ -395,7 +395,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``axi_err``
      - error responses on a program load, a data load and the task table read, and an error that answers once, with the transfer STATUS and ERR_ADDR, TASK_STATE and the boot status
      -
-     - known failure at default, maximal and hetero, because a task whose load failed once is not rebound to the spare core (no global phase). Passes at minimal, which has no spare core
+     - passes at minimal, hetero and maximal. Default runs in ``make test``
    * - ``unit-xbar-1``, ``unit-xbar-2``, ``unit-xbar8-1`` (``xbar_firewall``, ``axi_manager``)
      - address map and DECERR, task windows with a remap write in mid-burst, response order per initiator, streaming rates, and the AXI4 manager against a subordinate that reorders and interleaves read data across IDs and answers with errors
      -

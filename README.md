@@ -160,3 +160,4 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | layout | the whole default cluster (627,507 cells with the flow's cell list, 48 RAM macros) was not laid out: after 10 minutes on 4 threads it was in global placement, which projects well past an hour, so `make pnr` lays out the cluster at the minimal build. Its timing is known from synthesis only. The layouts, the gate-level runs and the equivalence proofs above were made before the tied-input cells were kept out of mapping (about 21% more cells in a core) and before the constraints took the 10 ns TCK, and have not been made again. The flow now gets the same cell list as synthesis (`DONT_USE_CELLS`) |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically, and the core's layout carries about 18,000 hold buffers |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
+| router timing at eight units | the design review asks for the synthesis timing of decode at 6 and 8 units (DR-2). `make synth-core` times the default build (6 units) only, and no run times the router at 8 units |

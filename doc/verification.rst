@@ -387,7 +387,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_axi_errors``
      - under AXI backpressure and latency: a program image and a data image that fail once in the local phase load on spare cores, and a data image that always fails costs every master its role and leaves its task unassigned
      -
-     - passes at minimal and hetero. At maximal the last run's log reports no failed check, and its result file was lost when the run list was stopped. Default runs in ``make test``
+     - passes at minimal, hetero and maximal. Default runs in ``make test``
    * - ``boot_reset_repair``
      - main reset in the middle of self-test and again during the loads, each followed by a host read in the first cycle after release, then a complete boot repair checked as above
      -

@@ -48,6 +48,7 @@
   `include "test_mfsr_cycle.svh"
   `include "test_reset_domains.svh"
   `include "test_change_review.svh"
+  `include "test_review_gaps.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -154,6 +155,10 @@
   `PG_TEST(cr_host_chain_rights)
   `PG_TEST(cr_watchdog_read_wait)
   `PG_TEST(cr_mfsr_double_split)
+  `PG_TEST(kr3_split_hold)
+  `PG_TEST(dr7_fourth_issue)
+  `PG_TEST(r2_6_failed_master)
+  `PG_TEST(dr6_engine_store_pair)
 `endif
 
   task automatic run_test(string name);

@@ -122,6 +122,10 @@ module pg_fault_plant #(
 
   function automatic void stuck_mux(int core, int unit, int operand, bit [31:0] mask,
                                     bit [31:0] value);
+`ifdef PG_PLANT_OPERATORS_ONLY
+    $fatal(1, "fault plant: this build forces operator outputs only, no mux %0d on core %0d unit %0d",
+           operand, core, unit);
+`endif
     if (!in_range(core, unit) || operand < 0 || operand > 1)
       $fatal(1, "fault plant: no mux %0d on core %0d unit %0d", operand, core, unit);
     mux_mask[core][unit][operand] |= mask;
@@ -133,6 +137,10 @@ module pg_fault_plant #(
   function automatic void stuck_path(int core, int consumer, int operand, int producer, int path,
                                      bit [31:0] mask, bit [31:0] value);
     bit valid;
+`ifdef PG_PLANT_OPERATORS_ONLY
+    $fatal(1, "fault plant: this build forces operator outputs only, no path %0d from unit %0d into unit %0d",
+           path, producer, consumer);
+`endif
     valid = in_range(core, consumer) && in_range(core, producer);
     valid &= operand >= 0 && operand <= 1 && path >= 0 && path <= 1;
     if (!valid)
@@ -161,6 +169,10 @@ module pg_fault_plant #(
                      operator_value[core][unit][NET_MAC_ACCUMULATE])
       end
 
+      // Each forced bit adds to the verilation time, and the mux and path forces kept the larger
+      // coverage builds from verilating in the CI time. Those builds define
+      // PG_PLANT_OPERATORS_ONLY, and the functions above stop a run that asks for a mux or path.
+`ifndef PG_PLANT_OPERATORS_ONLY
       // read-port muxes
       always @(revision) begin
         `PG_PLANT_32(tb_top.dut.g_core[core].u_core.u_exec.g_unit[unit].operand_a_mux,
@@ -184,6 +196,7 @@ module pg_fault_plant #(
           end
         end
       end
+`endif
     end
   end
 

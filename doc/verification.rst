@@ -102,7 +102,7 @@ Testbench
 * An AXI4 memory with configurable backpressure and latency on every channel, read data reordering and interleaving across IDs, and SLVERR or DECERR on chosen address ranges, also once only.
 * A host on AXI4-Lite.
 * A JTAG probe (``dv/tb/pg_jtag_probe.sv``). In the ``jtag_openocd`` run the probe's pins follow OpenOCD instead, through a remote_bitbang server written in C and called over DPI-C (``dv/tb/pg_remote_bitbang.c``). The server listens on 127.0.0.1 at the port of ``+JTAG_PORT`` (0, the default, takes any free port) and never waits for OpenOCD. Each write or reset command is held for half a TCK period of 10 ns, and while no command waits the simulation advances in steps of the same length, so the ``clk`` domain keeps running between commands. A read command answers ``jtag_tdo`` as it stands before the rising edge. The system reset of the protocol has no pin in the testbench and is only reported.
-* A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
+* A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. A build that defines ``PG_PLANT_OPERATORS_ONLY`` keeps the operator forces alone and stops a run that plants a mux or path fault. Only the coverage builds of the heterogeneous, default and maximal builds define it (Coverage below). The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
 * Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run, and so are ``pg_debug_checker``, ``pg_debug_tck_checker``, ``pg_boundary_checker``, ``pg_xfer_checker`` and ``pg_coord_checker``. The last holds the boundary rules of every core: no interrupt between the issue cycles of a split bundle, in a delay slot, with the mask set or while the core is not running, the mask set from a take until a RETI takes effect and clear after reset, one outcome per boundary, and exactly one bundle per step. These check the debug handshake on both clocks, the debug initiator's one-beat requests, the count of owed responses, that a response or register answer completes only the command that asked for it, and that register accesses, RESUME and STEP reach only a halted core.
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
 
@@ -143,7 +143,7 @@ The bound checker ``pg_xfer_checker`` asserts that after an abort no new request
 Configurations
 --------------
 
-CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The coverage target runs the minimal build's share of the suite under Verilator (Coverage below). ``make test-full`` runs every run at every build.
+CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The coverage target runs shares of the suite at the minimal and heterogeneous builds under Verilator (Coverage below). ``make test-full`` runs every run at every build.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +515,7 @@ The test plan's cover points are listed below. Those written as cover properties
 Coverage
 --------
 
-``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage, assertions and the cover points, once for each build of ``COV_CONFIGS`` (all four unless set), and the unit testbenches of ``COV_UNIT_RUNS``. It runs the top-level runs of ``COV_RUNS_<build>`` and the unit runs, and every run must pass: a top-level run is compared with the reference model as in ``make test``, and a unit run checks against its own reference. The files of ``dv/`` count no line or branch points (``dv/coverage/coverage.vlt``), only their cover points. Verilator's ``verilator_coverage`` merges the coverage files of the passing runs, and ``dv/coverage/rtl_coverage.py`` keeps the points in ``rtl/`` and sums them.
+``make coverage`` (``dv/coverage.mk``) builds the top-level testbench under Verilator with line coverage, assertions and the cover points, once for each build of ``COV_CONFIGS`` (``minimal hetero`` unless set), and the unit testbenches of ``COV_UNIT_RUNS``. It runs the top-level runs of ``COV_RUNS_<build>`` and the unit runs, and every run must pass: a top-level run is compared with the reference model as in ``make test``, and a unit run checks against its own reference. The files of ``dv/`` count no line or branch points (``dv/coverage/coverage.vlt``), only their cover points. Verilator's ``verilator_coverage`` merges the coverage files of the passing runs, and ``dv/coverage/rtl_coverage.py`` keeps the points in ``rtl/`` and sums them.
 
 Line points are statement blocks and case items, and branch points are both arms of every ``if`` and every conditional operator. A point counts once per source location, whichever build, parameter set or instance reached it, so logic that only a larger build has (units 6 and 7, cores 4 to 7) counts once and only when that build runs. A cover point counts once over every instance of its checker as well. Points listed in ``dv/coverage/exclusions.tsv`` are dropped, each entry with its file, lines, point type and reason, and an entry that matches no point, or lists as unreachable a cover point that a run reached, fails the target. The target also fails when a run fails, when a step cannot run, when line or branch coverage is under 90%, and when a cover point is not reached. It prints the figures of each build and of the unit runs, the merged figures, the CPU and wall time of each build and the CPU time of the runs of each build. ``build/tb/coverage/files.tsv`` gives the merged figures per file and the cover points not reached, ``build/tb/coverage/runs.tsv`` the time of every run and ``build/tb/coverage/annotate`` the annotated sources.
 
@@ -523,7 +523,37 @@ The C++ of the top-level testbench is large, because Verilator inlines each task
 
 ``dv/coverage/exclusions.tsv`` holds 14 entries (31 points): the constant functions ``default_ops`` of ``pg_cluster`` and ``path_mask`` of ``pg_repair_regs``, which run only at elaboration, the default arms of eleven state cases whose state register takes only listed states, and the default arm of the signature table, whose session number stops at the last session. No cover point is listed as unreachable.
 
-CI runs ``make coverage`` at the minimal build with the unit runs. The verilation of the default build with this testbench did not finish: it was stopped after 29 minutes of CPU time (62 minutes wall) at 2.3 GB, while the design with the cover checkers alone verilates at the default build in 44 s. Its cause has not been found, so the default, heterogeneous and maximal builds have not been measured, and their run lists (``COV_RUNS_default``, ``COV_RUNS_hetero``, ``COV_RUNS_maximal``) are untried. ``make coverage COV_CONFIGS="minimal hetero default maximal"`` runs all four.
+CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit runs. The fault plant sets the cost of the larger builds. It forces every bit of every operator output, read-port mux and forwarding path of every unit with statements of its own (712 bits per unit at the heterogeneous build, 968 at the default build and 1,224 at the maximal build, each with two force statements and a release). Verilator converts these statements within a second and then stays in its force step, at flat memory, for many minutes before it goes on. At the heterogeneous build, verilated with the coverage options one change at a time on the loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault plant in the heterogeneous build
+     - CPU time
+     - wall time
+     - peak memory
+   * - every force (25,052 force and release statements)
+     - not finished
+     - stopped at 25 minutes, after 19 minutes in the force step at 2.6 GB
+     - 3.8 GB when stopped
+   * - the same with Verilator's DFG passes off (``-fno-dfg``)
+     - not finished
+     - stopped after more than 7 minutes in the force step at 2.6 GB
+     - 2.6 GB when stopped
+   * - operator and mux forces, no path forces
+     - 541 s
+     - 17 minutes
+     - 5.0 GB
+   * - operator forces only (``PG_PLANT_OPERATORS_ONLY``)
+     - 414 s
+     - 14 minutes
+     - 4.7 GB
+   * - no forces
+     - 246 s
+     - 6 minutes
+     - 4.8 GB
+
+The coverage builds of the heterogeneous, default and maximal builds therefore define ``PG_PLANT_OPERATORS_ONLY`` (``COV_DEFINES_<build>``), and their runs plant operator faults only. The simulator runs keep the whole plant. The minimal build (912 forced bits) keeps it under Verilator as well. ``make coverage COV_CONFIGS="minimal hetero default maximal"`` runs all four builds.
 
 Build times were measured on the shared 8-core machine at a load of 20 to 55. Unit builds that Verilator found unchanged are not counted again.
 

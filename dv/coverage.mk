@@ -3,9 +3,14 @@
 COV_BUILD ?= $(DV_BUILD)/coverage
 COV_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.tsv
-# CI measures the minimal build alone, because the verilation of the default build did not finish
-# within the CI time (doc/verification.rst, Coverage); the four builds are minimal hetero default maximal
-COV_CONFIGS ?= minimal
+# the four builds are minimal hetero default maximal; CI measures the first two (doc/verification.rst,
+# Coverage)
+COV_CONFIGS ?= minimal hetero
+# The fault plant's mux and path forces take Verilator tens of minutes at the larger builds, so
+# their coverage builds carry operator forces only, and their runs plant operator faults alone.
+COV_DEFINES_hetero := +define+PG_PLANT_OPERATORS_ONLY
+COV_DEFINES_default := +define+PG_PLANT_OPERATORS_ONLY
+COV_DEFINES_maximal := +define+PG_PLANT_OPERATORS_ONLY
 COV_FLAGS ?= $(filter-out --binary,$(DV_VERILATOR_FLAGS)) --cc --exe --main --timing --coverage-line --coverage-user \
   dv/coverage/coverage.vlt
 COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -14,24 +19,24 @@ COV_GROUPS ?= 8
 COV_TIMED := python3 dv/coverage/timed.py
 
 # runs of each build, chosen for what they reach within the CI time (doc/verification.rst, Coverage):
-# the single core's instruction set, debug and host paths at the minimal build, the router modes,
-# firewall and multicore runs at the default build, task moves at the heterogeneous build, and
-# units 6 and 7 at the maximal build
+# the single core's instruction set, debug and host paths and the split MFSR at the minimal build, task
+# moves, spare and swap and a second election at the heterogeneous build, and outside CI the aborts and
+# one fault on each core at the default build and units 6 and 7 at the maximal build
 COV_RUNS_minimal ?= ecc jtag host core_debug smoke debug_bringup isa_illegal isa_ctrl axi_err irq_precise \
   irq_priority isa_alu router_reroute router_unit0_control router_unrepairable fault_random1 fault_random2 \
-  firewall jtag_reset_debug_access fault_random4 debug_rst_n
-COV_RUNS_default ?= fault_random1 fault_random2 router_reroute router_unit0_control router_multi_cycle_split \
-  router_forwarding_fault router_unrepairable router_hold_paths firewall jtag_reset_debug_access irq_follows_task \
-  multicore random1
-COV_RUNS_hetero ?= boot_single_multiplier router_reroute fault_random1
-COV_RUNS_maximal ?= isa_alu fault_random1
+  firewall jtag_reset_debug_access fault_random4 debug_rst_n mfsr_cycle_split router_split_mfsr
+COV_RUNS_default ?= router_reroute router_unit0_control firewall jtag_reset_debug_access irq_follows_task \
+  multicore random1 boot_one_fault_each xfer_abort_burst xfer_abort_barrier
+COV_RUNS_hetero ?= boot_single_multiplier boot_master_failure irq_follows_task multicore router_reroute \
+  mfsr_cycle_split
+COV_RUNS_maximal ?= isa_alu multicore boot_one_fault_each
 
 # unit testbench runs (dv/unit/unit.mk), each build with the cover checkers of its unit
-COV_UNIT_RUNS ?= coord-1 irq-1 xbar-2 xbar-6 engine6-1 lsu-1 exec-1 capture-1 selftest-1
+COV_UNIT_RUNS ?= coord-1 irq-1 xbar-2 xbar-6 engine6-1 lsu-1 exec-1 capture-1 selftest-1 xfer-1
 COV_UNIT_COVERS_coord := dv/checkers/pg_cover_coord.sv
 COV_UNIT_COVERS_irq := dv/checkers/pg_cover_irq.sv
 COV_UNIT_COVERS_xbar := dv/checkers/pg_cover_firewall.sv
-COV_UNIT_COVERS_engine := dv/checkers/pg_cover_engine.sv
+COV_UNIT_COVERS_engine := dv/checkers/pg_cover_engine.sv dv/checkers/pg_engine_checker.sv
 cov_unit_kind = $(if $(filter engine%,$(1)),engine,$(patsubst %1,%,$(patsubst %8,%,$(1))))
 
 cov_results = $(foreach config,$(COV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)),$(COV_BUILD)/$(config)/$(run).result)) \
@@ -52,7 +57,7 @@ $(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt
 	@mkdir -p $(@D)
 	@rm -f $(@D)/times.tsv
 	$(COV_TIMED) $(@D)/times.tsv -- verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) \
-	  -f $(DV_TB_F) -f $(DV_RTL_F) $(DV_DEFINES_$*) -Mdir $(@D) -o sim --output-groups $(COV_GROUPS) \
+	  -f $(DV_TB_F) -f $(DV_RTL_F) $(DV_DEFINES_$*) $(COV_DEFINES_$*) -Mdir $(@D) -o sim --output-groups $(COV_GROUPS) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	$(COV_TIMED) $(@D)/times.tsv -- $(MAKE) -C $(@D) -f V$(DV_TOP).mk -j$(COV_JOBS) $(COV_OPT) sim \
 	  >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }

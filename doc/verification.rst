@@ -523,7 +523,7 @@ The C++ of the top-level testbench is large, because Verilator inlines each task
 
 ``dv/coverage/exclusions.tsv`` holds 14 entries (31 points): the constant functions ``default_ops`` of ``pg_cluster`` and ``path_mask`` of ``pg_repair_regs``, which run only at elaboration, the default arms of eleven state cases whose state register takes only listed states, and the default arm of the signature table, whose session number stops at the last session. No cover point is listed as unreachable.
 
-CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit runs. The fault plant sets the cost of the larger builds. It forces every bit of every operator output, read-port mux and forwarding path of every unit with statements of its own (712 bits per unit at the heterogeneous build, 968 at the default build and 1,224 at the maximal build, each with two force statements and a release). Verilator converts these statements within a second and then runs for many minutes at flat memory before it goes on. Turning off its DFG passes, which follow the force step, does not shorten this, and the stage inside the force step was not found. At the heterogeneous build, verilated with the coverage options one change at a time on the loaded machine:
+CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit runs. The fault plant sets the cost of the larger builds. It forces every bit of every operator output, read-port mux and forwarding path of every unit with statements of its own (712 bits per unit at the heterogeneous build, 968 at the default build and 1,224 at the maximal build, each with two force statements and a release). Verilator converts these statements within a second and then runs for many minutes at flat memory before it goes on. The wait lies between the force conversion and the end of the DFG passes that follow it, and turning those passes off (``-fno-dfg``) does not shorten it. At the heterogeneous build, verilated with the coverage options one change at a time on the loaded machine:
 
 .. list-table::
    :header-rows: 1

@@ -555,7 +555,7 @@ CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit 
 
 The coverage builds of the heterogeneous, default and maximal builds therefore define ``PG_PLANT_OPERATORS_ONLY`` (``COV_DEFINES_<build>``), and their runs plant operator faults only. The simulator runs keep the whole plant. The minimal build (912 forced bits) keeps it under Verilator as well. ``make coverage COV_CONFIGS="minimal hetero default maximal"`` runs all four builds.
 
-Build times were measured on the shared 8-core machine at a load of 20 to 55. Unit builds that Verilator found unchanged are not counted again.
+Build times of ``make -j2 coverage`` were measured on the shared 8-core machine at a load of 20 to 30.
 
 .. list-table::
    :header-rows: 1
@@ -565,35 +565,41 @@ Build times were measured on the shared 8-core machine at a load of 20 to 55. Un
      - wall time
      - peak memory
    * - verilation of the minimal top-level testbench
-     - 235 s
-     - 305 s
-     - 2.7 GB
+     - 254 s
+     - 468 s
+     - 3.5 GB
    * - C++ of the minimal build at ``-O0``, two jobs
-     - 512 s
-     - 438 s
-     - 2.0 GB
-   * - unit testbenches: coordinator, crossbar, interrupt controller, engine at 6 units, load-store unit, execution unit, capture network, self-test
-     - 51, 148, 60, 156, 49, 21, 44 and 63 s
-     - 130 to 670 s each
+     - 576 s
+     - 640 s
+     - 2.1 GB
+   * - verilation of the heterogeneous top-level testbench, operator forces only
+     - 414 s
+     - 864 s
+     - 4.7 GB
+   * - C++ of the heterogeneous build at ``-O0``, two jobs
+     - 757 s
+     - 854 s
+     - 2.1 GB
+   * - unit testbenches: coordinator, crossbar, interrupt controller, engine at 6 units with ``pg_engine_checker``, load-store unit, execution unit, capture network, self-test, transfer controller
+     - 50, 156, 54, 180, 52, 24, 56, 67 and 39 s
+     - 15 to 363 s each
      - 0.6 GB
-   * - verilation of the default top-level testbench
-     - stopped after 1,740 s
-     - 62 minutes
-     - 2.3 GB when stopped
 
-The runs of ``make coverage`` (``COV_RUNS_minimal`` and ``COV_UNIT_RUNS``), CPU time of each:
+The runs of ``make coverage``, CPU time of each:
 
 .. list-table::
    :header-rows: 1
 
    * - runs
      - CPU time
-   * - minimal: ``ecc`` 14, ``jtag`` 9, ``host`` 19, ``core_debug`` 37, ``smoke`` 42, ``debug_bringup`` 83, ``isa_illegal`` 28, ``isa_ctrl`` 14, ``axi_err`` 57, ``irq_precise`` 52, ``irq_priority`` 61, ``isa_alu`` 17, ``router_reroute`` 48, ``router_unit0_control`` 25, ``router_unrepairable`` 13, ``fault_random1`` 16, ``fault_random2`` 15, ``firewall`` 139, ``jtag_reset_debug_access`` 40, ``fault_random4`` 16, ``debug_rst_n`` 57 s
-     - 804 s
-   * - units: ``coord-1`` 0.4, ``irq-1`` 19, ``xbar-2`` 22, ``xbar-6`` 21, ``engine6-1`` 7, ``lsu-1`` 0.6, ``exec-1`` 1, ``capture-1`` 0.2, ``selftest-1`` 12 s
-     - 85 s
+   * - minimal: ``jtag`` 8, ``ecc`` 18, ``host`` 22, ``core_debug`` 47, ``smoke`` 48, ``isa_illegal`` 34, ``debug_bringup`` 60, ``isa_ctrl`` 17, ``irq_precise`` 56, ``axi_err`` 61, ``isa_alu`` 20, ``irq_priority`` 68, ``router_reroute`` 56, ``router_unrepairable`` 12, ``router_unit0_control`` 28, ``fault_random1`` 18, ``fault_random2`` 18, ``jtag_reset_debug_access`` 46, ``fault_random4`` 18, ``debug_rst_n`` 63, ``mfsr_cycle_split`` 29, ``firewall`` 164, ``router_split_mfsr`` 28 s
+     - 937 s
+   * - heterogeneous: ``boot_master_failure`` 80, ``boot_single_multiplier`` 159, ``irq_follows_task`` 86, ``multicore`` 27, ``mfsr_cycle_split`` 89, ``router_reroute`` 232 s
+     - 674 s
+   * - units: ``coord-1`` 0.4, ``irq-1`` 21, ``xbar-2`` 22, ``xbar-6`` 24, ``engine6-1`` 8, ``lsu-1`` 0.6, ``exec-1`` 1, ``capture-1`` 0.3, ``selftest-1`` 12, ``xfer-1`` 0.2 s
+     - 90 s
 
-A CI run of ``make coverage`` from a clean tree therefore takes about 2,230 s of CPU time (37 minutes): 746 s for the minimal build, 592 s for the unit builds and 889 s for the runs. ``make -j3 coverage`` with the builds in place took 11.5 minutes wall and 902 s of CPU time. Every run passed.
+``/usr/bin/time make -j2 coverage`` from a clean coverage folder took 4,342 s of CPU time (72 minutes) and 65 minutes wall, with the coordinator's unit build (50 s) done before it. The heterogeneous build and its runs take 1,845 s of it. Every run passed.
 
 .. list-table::
    :header-rows: 1
@@ -601,21 +607,28 @@ A CI run of ``make coverage`` from a clean tree therefore takes about 2,230 s of
    * - points of ``rtl/``
      - lines
      - branches
-   * - minimal build, 21 runs
-     - 92.2% (1,034 of 1,121)
-     - 87.9% (1,419 of 1,614)
-   * - unit runs, 9 runs
-     - 90.0% (814 of 904)
-     - 83.4% (1,067 of 1,280)
+   * - minimal build, 23 runs
+     - 92.4% (1,101 of 1,191)
+     - 87.9% (1,448 of 1,648)
+   * - heterogeneous build, 6 runs
+     - 85.2% (1,015 of 1,191)
+     - 82.2% (1,354 of 1,648)
+   * - unit runs, 10 runs
+     - 90.7% (923 of 1,018)
+     - 83.6% (1,147 of 1,372)
    * - merged
-     - 96.7% (1,109 of 1,147)
-     - 95.5% (1,547 of 1,620)
+     - 97.0% (1,204 of 1,241)
+     - 95.8% (1,584 of 1,654)
+   * - default and maximal builds
+     - not measured
+     - not measured
 
-Of the 100 cover points, 97 are reached, and the target fails on the other three:
+Of the 114 cover points, 110 are reached. The other four are listed in ``dv/known_failures.txt``, so the target reports them and does not fail:
 
-* ``c_path_wait_delay_only`` of ``pg_cover_router``: the run that reaches a forwarding wait (``router_forwarding_fault``) runs in reroute-and-split mode at the default, maximal and heterogeneous builds only,
+* ``c_path_wait_delay_only`` of ``pg_cover_router``: ``router_forwarding_fault`` needs four units and plants path faults, which the minimal build (two units) cannot run and the heterogeneous coverage build does not carry,
 * ``c_unrepairable_delay_only`` of ``pg_cover_router``: ``router_unrepairable`` runs in reroute-and-split mode only, and no test presents an unrepairable operation in delay-only mode,
-* ``c_full`` of ``pg_fifo_checker`` on the crossbar target's route FIFO: ``unit-xbar-6`` reached it once in an earlier build and not in this one. The unit testbenches start from Verilator's random initial values, which move with every change of the build, so a seed does not give the same run in two builds.
+* ``c_full`` of ``pg_fifo_checker`` on the crossbar target's route FIFO: ``unit-xbar-6`` reaches it with some random initial states only, which move with every change of the build,
+* the transfer error event of ``pg_xfer_checker``: neither ``unit-xfer-1`` nor ``boot_master_failure`` at the heterogeneous build raises it.
 
 ``pg_cover_firewall`` first held the register classes in a covergroup with a cross of class and refusal. Its bins counted more samples than the run had writes, so the classes are cover properties now. The other covergroups (``cg_rule`` and ``cg_take``) count plausibly: the takes of ``cg_take`` in ``unit-irq-1`` add up to the takes that ``pg_irq_checker`` counts.
 

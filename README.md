@@ -70,14 +70,14 @@ The test command, which CI runs, is
 make -j"$(nproc)" ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the four shipped builds), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, and smoke, a random program and a random-fault program at the heterogeneous and maximal builds), `coverage` (line and branch coverage of `rtl/` and the cover points, from the runs of the minimal build and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
+It runs `lint` (Verilator -Wall and slang on the four shipped builds), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, and smoke, a random program and a random-fault program at the heterogeneous and maximal builds), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
 
 Outside CI:
 
 | target | what it does |
 |---|---|
 | `make test-full` | every top-level run at every build, the unit runs and the repair list (`dv/tests/repair_tests.txt`) at every build it names |
-| `make coverage COV_CONFIGS="minimal hetero default maximal"` | coverage at more builds than CI takes (known issues) |
+| `make coverage COV_CONFIGS="minimal hetero default maximal"` | coverage at all four builds, two more than CI takes (known issues) |
 | `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
 | `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. The cluster is laid out at the minimal build (one core, two units, 32 registers), and `PNR_CLUSTER_BUILD=default` takes the whole default cluster. A second call goes on from the last finished stage |
 | `make pnr-equiv` | equivalence of each routed netlist with its RTL (`make pnr-equiv-pg_core`, `make pnr-equiv-pg_cluster`) |
@@ -100,7 +100,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | CI's top-level runs in the simulator, fresh clone | 99 runs: 98 pass, and `xfer_abort_master` fails as a listed known failure | all | `make test` |
 | unit testbench runs | 29 of 29 pass | all | `make unit` |
 | whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone | 32 minutes 35 seconds (199 minutes of CPU time) on eight cores (final run, `taskset` to the machine's eight cores). On two cores (`taskset -c 0,1`, `nproc` 2) an earlier state of this tree, without the six runs of the heterogeneous and maximal builds and with four stale mutant rows, ran 64 minutes (124 minutes of CPU time) until its mutant step failed on those rows, with every test, coverage run and proof done | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
-| line and branch coverage of `rtl/` under Verilator, merged over the runs of the minimal build (21 top-level runs) and 9 unit testbench runs, 31 points excluded with their reasons | lines 96.7% (1,177 of 1,217), branches 95.5% (1,579 of 1,654); 103 of 114 cover points reached, the other 11 listed in `dv/known_failures.txt` with their reasons | 90% each, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` under Verilator, merged over the minimal build (23 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv`; the default and maximal builds not measured | lines 97.0% (1,204 of 1,241), branches 95.8% (1,584 of 1,654); 110 of 114 cover points reached, the other 4 listed in `dv/known_failures.txt` with their reasons. 4,342 s of CPU time (65 minutes wall) at -j2 from a clean coverage folder | 90% each over the four builds, every cover point | `make coverage` |
 | mutants (75 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`) | 60 killed, 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55), 1 open and listed (M76) | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units in 9 of 9 proofs | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
@@ -148,9 +148,9 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | item | reason |
 |---|---|
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) against the 15% target (`make perf`, which fails on these five rows). No rebinding that keeps every bundle a permutation of its input can do better (above), and the kernel is not rewritten for a fault case |
-| CI time | the two-core figure comes from an earlier state of the tree (above), not from the final one. The eight-core run of the final tree ended at the coverage summary on two exclusion lines that the self-test and coordinator changes had moved, fixed after it, with every test, coverage run, proof and mutant row already done. The ten-minute and half-hour aims are missed. Coverage builds under Verilator (about 25 minutes of CPU time) and the default build's top-level runs are the largest parts |
-| coverage at four builds | the verilation of the top-level testbench at the default build did not finish within 29 minutes of CPU time (62 minutes wall, 2.3 GB), while the design with its checkers alone verilates in 44 s, so `make coverage` in CI merges the minimal build and the unit testbenches only, and the default, heterogeneous and maximal builds have no coverage run. The per-bit forces of the fault plant, which grow with cores and units squared, are the suspected cause and have not been confirmed. `make test-verilator` still builds at Verilator's -Os |
-| cover points not reached | 11 of 114 cover points, listed in `dv/known_failures.txt`: the router's forwarding wait and an unrepairable operation in delay-only mode, a full route FIFO at a crossbar target (reached with some random initial states only), a delayed MFSR of CYCLE, three engine outcomes at the top level, and the transfer controller's abort and error events. Their tests run in the simulator, where no coverage is counted, or at builds that the coverage target does not build |
+| CI time | the two-core figure comes from an earlier state of the tree (above), not from the final one. The eight-core run of the final tree ended at the coverage summary on two exclusion lines that the self-test and coordinator changes had moved, fixed after it, with every test, coverage run, proof and mutant row already done. The ten-minute and half-hour aims are missed. `make coverage` (72 minutes of CPU time at -j2, of which the heterogeneous build and its runs take 31) and the default build's top-level runs are the largest parts, so the two-core figure above no longer holds for this tree |
+| coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default and maximal builds have run lists and build with `make coverage COV_CONFIGS="minimal hetero default maximal"`, but were not measured, and the heterogeneous build alone takes about 20 minutes of CPU time to build. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` still builds at Verilator's -Os with the whole plant |
+| cover points not reached | 4 of 114 cover points, listed in `dv/known_failures.txt` (`make coverage`): the router's forwarding wait in delay-only mode (its test plants path faults, which the heterogeneous coverage build does not carry), an unrepairable operation in delay-only mode (no test presents one), a full route FIFO at a crossbar target (reached with some random initial states only) and the transfer controller's error event (neither its unit run nor `boot_master_failure` raises it) |
 | watchdog and accepted reads | a repair master whose read has been accepted and waits 20,000 cycles for its data is not revoked at a WATCHDOG_LIMIT of 3,000 (`xfer_abort_master`), while the specification counts as progress only a request that waits at the AXI4 manager under backpressure. The cause in the watchdog has not been analysed, and the architecture's wider reading (AXI waits count as progress) must be settled in the specification |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers holds boot before the global phase or the next election. AXI4 requires an answer to every request, and no time limit covers this wait |
 | host rights per port | the host's rights of a transfer or rebinding that the host started belong to the core's repair port while the run lasts, so a self-test or engine run of the same core at that time shares them. The firewall takes the rights per port and not per request |

@@ -20,7 +20,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Tag compares, forwarding-fault lookup and a serial allocation of idle units take 3.25 ns in ID at 6 units and 4 ns at 8.
      - serious
      - Static capability is computed in IF2, and ID makes one reroute pick. Other operations are delayed.
-     - ``router_two_faults`` at default, maximal and hetero, passing. ``make synth-core`` with the router: ID +399 ps at 2.5 ns at the slow corner, the core's worst path +208 ps (EX1)
+     - ``router_two_faults`` at default, maximal and hetero, passing. ``make synth-core`` with the router at the slow corner and 2.5 ns: ID decode +388.5 ps at 6 units, the core's worst path +326.6 ps (EX1). At 8 units with the default mix (``SYNTH_PARAMS_pg_core="-G NUM_UNITS=8 -G UNIT_OPS=24'o15557757"``): ID decode +300.8 ps, the core's worst path +223.6 ps (IF1), 162,213 cells
    * - DR-3
      - Operand select, address add, decode, conflict test and macro steering overflow EX1, and the conflict stall reaches the front end after the bundle has moved on.
      - serious
@@ -70,7 +70,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - MISRs on the register write port miss the accumulate result and the saturation logic, and random operands take millions of cycles to saturate an accumulator.
      - serious
      - The MISR compresses every operator output, and test mode preloads accumulators and applies corner and walk patterns with every ALU and shifter operand form.
-     - ``make diagnosis`` (kyupy localization on the synthesized operators): 91.5% measured, below the 98% target, an open issue, and 1009 missed faults sit on tied cell inputs or on gates that reach no output. Unit runs ``selftest-1``, ``selftest2-1``, ``selftest8-1`` and ``selftestmix-1`` check diagnosis with stuck values on operator, mux and path nets
+     - ``make diagnosis`` (kyupy localization on the synthesized operators): 99.64% (14,231 of 14,283 collapsed faults) with the top-off patterns and the synthesis recipe that keeps tied-input cells out of mapping, against the 98% target. The 52 missed faults show under no legal encoding. Unit runs ``selftest-1``, ``selftest2-1``, ``selftest8-1`` and ``selftestmix-1`` check diagnosis with stuck values on operator, mux and path nets
    * - DR-13
      - Two byte stores to one word in one bundle lose a byte, and a load right after a byte store reads the old byte.
      - serious

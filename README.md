@@ -170,4 +170,3 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | layout | the whole default cluster was laid out in neither of two attempts. The first was stopped in global placement after 10 minutes. The second ended with congestion in global routing after 60 minutes (table above). Its best figures are those after the clock tree, +90 ps setup and +25 ps hold, estimated from placement. The 157,841 hold buffers (15% of the instances) and the spacing of the macros beside core 2's data TCM are the likely causes, which no further run has confirmed. `make pnr` therefore lays out the cluster at the minimal build, and the whole cluster's timing is known from synthesis and placement only. |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. The core's layout carries 30,024 hold buffers (26,888 inserted after the clock tree and 3,136 after global routing), and the minimal cluster's 44,804 (25,433 after the clock tree and 19,371 after global routing) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
-| router timing at eight units | the design review asks for the synthesis timing of decode at 6 and 8 units (DR-2). `make synth-core` times the default build (6 units) only, and no run times the router at 8 units |

@@ -205,8 +205,10 @@ module pg_frontend_checker #(
         end
       end
 
-      a_no_control_to_exec :
-      assert property (issue_valid[unit] |-> class_field != `PG_CLASS_CTRL);
+      // CALL writes its link through unit 0, and JR and LOOPR hold unit 0 too
+      a_control_to_exec :
+      assert property (issue_valid[unit] && class_field == `PG_CLASS_CTRL |->
+                       unit == 0 && issue_op[2:0] inside {`PG_CTRL_CALL, `PG_CTRL_JR, `PG_CTRL_LOOPR});
 
       a_forward_only_when_read :
       assert property (issue_valid[unit] |->

@@ -228,7 +228,7 @@ module pg_axi_mgr_checker #(
   int w_ahead;
   logic [`PG_AXI_ID_W-1:0] w_owner;
 
-  assign w_owner = (aw_id_q.size() != 0) ? aw_id_q[0] : m_axi_awid;
+  always_comb w_owner = (aw_id_q.size() != 0) ? aw_id_q[0] : m_axi_awid;
 
   always @(posedge clk) begin
     if (!rst_n) begin

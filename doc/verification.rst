@@ -415,7 +415,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``xfer_chains``
      - descriptor chains between all target kinds, bursts, errors and ERR_ADDR
      -
-     - not written as a test of its own. A chain runs in ``host`` and transfer errors in ``axi_err``, both known failures for other reasons
+     - not written as a test of its own. A chain runs in ``host`` and transfer errors in ``axi_err``, both passing
    * - ``irq_precise``
      - a counted loop of random bundles with forward branches, some predicated, under one to three random repairable faults per core, each core's mode swapped between two rounds (reroute and split, delay only), with the fault maps written by the host before a host-started boot. One line per core, 31 pulses at offsets swept over 31 cycles, each taken before the next. Registers, data TCMs, AXI writes, EPC and CAUSE against the model, every take checked as above
      -
@@ -487,11 +487,11 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``mfsr_cycle_split``
      - unit 1's ALU planted and marked faulty, two MFSR of CYCLE in one bundle (slots 0 and 1), in a full bundle and with idle units, in both router modes. The MFSR of slot 1, delayed or rerouted, returns the count of the MFSR in slot 0, and an MFSR in the next bundle returns that count plus the bundle's issue cycles (two for a split, one otherwise). REROUTES and FALLBACK_CYCLES from the router rules. The model has no cycle counter, so no count comes from it
      - MFSR of a split bundle
-     - known failure at the four builds: the delayed MFSR returns the count of its own issue cycle, one more than the undelayed one. The rerouted MFSR returns the same count
+     - passes at the four builds
    * - ``firewall_walk``
      - every register of the map in the interface tables (UNIT_OPS, TASK, REMAP, TASK_STATE, CORE, XFER and REPAIR blocks of every built core, IRQ_ROUTE, IRQ_PENDING and five unused offsets) read and written back from the host with no boot and the cores halted, during a boot and while the cores run, from the debug module with the cores halted and while they run, from core 0's repair port in transfers that the host starts (one 16-byte beat each, with the host's rights), and from core 0's load-store port (every load taken, every store refused). Each outcome, FW_ADDR, FW_INFO, IRQ_STATUS bit 6 and the transfer STATUS against the access-rights table as written into the test. Also transfers from the repair port into core 0's program TCM and another core's data TCM and defect record. A repair port with privilege of its own and the master are not walked, because the testbench cannot drive them outside the boot steps
      - access rights
-     - known failure at default and minimal: the transfers started by the host are refused (DECERR) on every register beat with a writable register, on core 0's program TCM and on the defect record, and taken on RO beats and the data TCM line. The host, debug module and load-store port walks pass
+     - passes at default and minimal
    * - ``cr_abort_write_burst``
      - the host starts a 16 KB chain from external memory to external memory on core 0's transfer controller just before boot, with the write data channel ready in 1% of cycles, so core 0's load waits behind it and the barrier (BARRIER_LIMIT 20,000) stops core 0 inside a write burst. During the drain XFER_0 shows BUSY alone and the host's writes of XFER_0 DESC and CTRL are refused (DECERR, FW_INFO initiator 16, two refusals, FW_ADDR of the CTRL write). Core 0's repair port then writes a prefix of whole strobed beats followed by beats with no strobe to the end of its issued bursts, every burst is answered before ABORTED shows, the target holds the prefix and its old words behind it, XFER_0 shows ABORTED alone with ERR_ADDR zero, neither transfer event nor IRQ_STATUS bit 5 is raised, and the release matches the model. A second round asserts ``rst_n`` during the drain, reads XFER_0 STATUS in the first cycle after release, and boots again against the model
      - CR-3, CR-5

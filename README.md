@@ -98,11 +98,11 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| CI's top-level runs in the simulator, fresh clone | 99 runs: 98 pass, and `xfer_abort_master` failed as a listed known failure. That run predates the watchdog change, after which `xfer_abort_master` passes alone, and the new run `firewall_host_chain`. The whole set has not been run again since | all | `make test` |
+| CI's top-level runs in the simulator, fresh clone | 110 of 110 pass, no listed known failure | all | `make test` |
 | unit testbench runs | 29 of 29 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone | 32 minutes 35 seconds (199 minutes of CPU time) on eight cores (final run, `taskset` to the machine's eight cores). On two cores (`taskset -c 0,1`, `nproc` 2) an earlier state of this tree, without the six runs of the heterogeneous and maximal builds and with four stale mutant rows, ran 64 minutes (124 minutes of CPU time) until its mutant step failed on those rows, with every test, coverage run and proof done | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
-| line and branch coverage of `rtl/` under Verilator, merged over the minimal build (23 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv`; the default and maximal builds not measured | lines 97.0% (1,204 of 1,241), branches 95.8% (1,584 of 1,654); 110 of 114 cover points reached, the other 4 listed in `dv/known_failures.txt` with their reasons. 4,342 s of CPU time (65 minutes wall) at -j2 from a clean coverage folder | 90% each over the four builds, every cover point | `make coverage` |
-| mutants (75 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`) | 60 killed, 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55), 1 open and listed (M76) | every row killed or proved, at most two waived | `make mutants-ci` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of the final tree but for the three cover-point lines of `dv/known_failures.txt` | on two cores (`taskset -c 0,1`, `nproc` 2): 86 minutes 35 seconds, 165 minutes of CPU time. On six cores (`taskset -c 2-7`, at the same time as the two-core run): 47 minutes 37 seconds, 204 minutes of CPU time. Both ran every test, unit run, coverage run, proof and mutant row with the outcomes in this table and then stopped at the coverage summary on three cover points of the newly bound checkers, which are listed since. The summary step passes on that run's data with the list | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
+| line and branch coverage of `rtl/` under Verilator, merged over the minimal build (23 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default and maximal builds not measured | lines 97.0% (1,206 of 1,243), branches 95.8% (1,586 of 1,656); per build minimal 92.5% and 87.9%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6%. 118 of 124 cover points reached, the other 6 listed in `dv/known_failures.txt` with their reasons | 90% each over the four builds, every cover point | `make coverage` |
+| mutants (78 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`) | 63 killed, 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55), 1 open and listed (M76) | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units in 9 of 9 proofs | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
 | crossbar, one core (no request beat lost, duplicated or misrouted, responses in order per initiator, refused bursts reach no target, grant before NUM_INIT-1 other bursts) | refused bursts proved by PDR, grant bound proved at 4, 6 and 10 initiators, beats bounded to 12 cycles and response order to 10 cycles | all proved | `make formal` |
@@ -160,9 +160,9 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | item | reason |
 |---|---|
 | kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) against the 15% target (`make perf`, which fails on these five rows). No rebinding that keeps every bundle a permutation of its input can do better (above), and the kernel is not rewritten for a fault case |
-| CI time | the two-core figure comes from an earlier state of the tree (above), not from the final one. The eight-core run of the final tree ended at the coverage summary on two exclusion lines that the self-test and coordinator changes had moved, fixed after it, with every test, coverage run, proof and mutant row already done. The ten-minute and half-hour aims are missed. `make coverage` (72 minutes of CPU time at -j2, of which the heterogeneous build and its runs take 31) and the default build's top-level runs are the largest parts, so the two-core figure above no longer holds for this tree |
+| CI time | the two-core run of the final tree took 86 minutes 35 seconds, under the 90-minute limit by little, while a six-core run used the other cores. The ten-minute and half-hour aims are missed (47 minutes 37 seconds on six cores). `make coverage` (about 72 minutes of CPU time, of which the heterogeneous build and its runs take about 31) and the default build's top-level runs are the largest parts |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default and maximal builds have run lists and build with `make coverage COV_CONFIGS="minimal hetero default maximal"`, but were not measured, and the heterogeneous build alone takes about 20 minutes of CPU time to build. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` still builds at Verilator's -Os with the whole plant |
-| cover points not reached | 4 of 114 cover points, listed in `dv/known_failures.txt` (`make coverage`): the router's forwarding wait in delay-only mode (its test plants path faults, which the heterogeneous coverage build does not carry), an unrepairable operation in delay-only mode (no test presents one), a full route FIFO at a crossbar target (reached with some random initial states only) and the transfer controller's error event (neither its unit run nor `boot_master_failure` raises it) |
+| cover points not reached | 6 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): the router's forwarding wait in delay-only mode (its test plants path faults, which the heterogeneous coverage build does not carry), an unrepairable operation in delay-only mode (no test presents one), the transfer controller's error event, a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a held-back AXI4-Lite write response (the testbench host keeps bready high). The last three belong to checkers that were bound in no top-level run before this revision |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |

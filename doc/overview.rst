@@ -108,7 +108,7 @@ Parameters
 Default operator mix
 --------------------
 
-The default mix gives every unit an ALU and every unit except the last a multiply-accumulate operator. Unit 0 has a shifter, and so do units 2 and 3 where they are not load-store units. Below five units the last unit also gets a shifter, so that every build has two. The two load-store units are always ``NUM_UNITS-2`` and ``NUM_UNITS-1``. No shifter sits on a load-store unit where the build has room elsewhere, because the multi-cycle rule keeps a load-store unit from writing a register in the cycle after its load, and load-bound loops load in nearly every bundle, so such a unit is a poor twin for a single-cycle operator. At six units:
+The default mix gives every unit an ALU and a multiply-accumulate operator. Unit 0 has a shifter, and so do units 2 and 3 where they are not load-store units. Below five units the last unit also gets a shifter, so that every build has two. The two load-store units are always ``NUM_UNITS-2`` and ``NUM_UNITS-1``. No shifter sits on a load-store unit where the build has room elsewhere, because the multi-cycle rule keeps a load-store unit from writing a register in the cycle after its load, and load-bound loops load in nearly every bundle, so such a unit is a poor twin for a single-cycle operator. At six units:
 
 .. list-table::
    :header-rows: 1
@@ -146,10 +146,10 @@ The default mix gives every unit an ALU and every unit except the last a multipl
    * - 5
      - yes
      -
-     -
+     - yes
      - yes
 
-There are five MAC units because four accumulators allow at most four accumulates per bundle (two operations of a bundle may not write one accumulator). A single faulty MAC therefore always leaves a twin that no accumulate of the bundle occupies. The twin can take the faulted operation when its own slot holds no memory or control operation and no other MAC-class operation. A bundle that holds five MAC-class operations, as the read-out bundles of the 16-tap FIR kernel do, leaves no twin free, so one of them is delayed.
+Every unit has a MAC because a FIR loop with its window in registers accumulates into all four accumulators in every bundle and adds an accumulator read-out (ACCRD) in some of them, which makes five MAC-class operations in one bundle. With one MAC faulty, five healthy MAC units must remain for such a bundle to have a permutation. A MAC on a load-store unit is a good twin, because an accumulate writes no general register and so is not held back by the multi-cycle rule after a load. A bundle with no free slot still leaves the faulty unit nothing to take: four accumulates and two memory operations, or four accumulates, a read-out and a memory operation. Such a bundle is issued in two cycles, and the hand-scheduled kernels keep these full bundles few.
 
 At other sizes the same rule gives:
 
@@ -162,19 +162,19 @@ At other sizes the same rule gives:
      - UNIT_OPS of one core
    * - 2
      - 0, 1
-     - 0
-     - ``6'o37``
+     - 0, 1
+     - ``6'o77``
    * - 4
      - 0, 3
-     - 0 to 2
-     - ``12'o3557``
+     - 0 to 3
+     - ``12'o7557``
    * - 6
      - 0, 2, 3
-     - 0 to 4
-     - ``18'o157757``
+     - 0 to 5
+     - ``18'o557757``
    * - 8
      - 0, 2, 3
-     - 0 to 6
-     - ``24'o15557757``
+     - 0 to 7
+     - ``24'o55557757``
 
 The octal form shows one digit per unit, unit 0 last.

@@ -715,8 +715,9 @@ module model_selftest;
     expect_illegal("load in slot 3", 6, 64, '0, one(3, enc_ldw(1, 0, 0)), 1);
     expect_illegal("store in slot 0", 6, 64, '0, one(0, enc_stw(1, 0, 0)), 1);
     expect_illegal("shift on unit 1", 6, 64, '0, one(1, enc_shli(1, 2, 3)), 1);
-    expect_illegal("mac on unit 5", 6, 64, '0, one(5, enc_mul(1, 2, 3, 0)), 1);
-    expect_illegal("accrd on unit 5", 6, 64, '0, one(5, enc_accrd(1, 0, 0, 0, 0)), 1);
+    expect_illegal("mac on a unit without one", 6, 64, 192'o157757, one(5, enc_mul(1, 2, 3, 0)), 1);
+    expect_illegal("accrd on a unit without a mac", 6, 64, 192'o157757, one(5, enc_accrd(1, 0, 0, 0, 0)), 1);
+    expect_illegal("mac on unit 5", 6, 64, '0, one(5, enc_mul(1, 2, 3, 0)), 0);
     expect_illegal("two alu writes", 6, 64, '0, two(1, enc_add(5, 1, 2), 2, enc_movi(5, 3)), 1);
     expect_illegal("load and alu write", 6, 64, '0, two(1, enc_add(5, 1, 2), 4, enc_ldw(5, 0, 0)), 1);
     expect_illegal("call and alu write", 6, 64, '0, two(0, enc_call(5, 4), 1, enc_movi(5, 3)), 1);
@@ -757,7 +758,8 @@ module model_selftest;
 
     expect_illegal("two units, load in slot 0", 2, 64, '0, one(0, enc_ldw(1, 0, 0)), 0);
     expect_illegal("two units, shift in slot 1", 2, 64, '0, one(1, enc_shli(1, 2, 3)), 0);
-    expect_illegal("two units, mac in slot 1", 2, 64, '0, one(1, enc_mul(1, 2, 3, 0)), 1);
+    expect_illegal("two units, mac in slot 1", 2, 64, '0, one(1, enc_mul(1, 2, 3, 0)), 0);
+    expect_illegal("two units, mac in slot 1 without one", 2, 64, 192'o37, one(1, enc_mul(1, 2, 3, 0)), 1);
 
     // unit 0 ALU only, unit 1 all three, unit 2 ALU only
     mix = '0;

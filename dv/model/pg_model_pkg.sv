@@ -340,7 +340,7 @@ package pg_model_pkg;
       // shifters on units 0, 2 and 3 unless load-store, the last unit too below five units
       if (unit == 0 || ((unit == 2 || unit == 3) && unit < num_units - 2) ||
           (unit == num_units - 1 && num_units < 5)) ops[OPS_SHIFT] = 1'b1;
-      if (unit != num_units - 1) ops[OPS_MAC] = 1'b1;
+      ops[OPS_MAC] = 1'b1;
       return ops;
     endfunction
 

@@ -123,7 +123,7 @@ package pg_tb_pkg;
       ops = 3'b001;
       if (unit == 0 || ((unit == 2 || unit == 3) && unit < num_units - 2) ||
           (unit == num_units - 1 && num_units < 5)) ops[1] = 1'b1;
-      if (unit != num_units - 1) ops[2] = 1'b1;
+      ops[2] = 1'b1;
       return ops;
     end
     return unit_ops[3*(core*num_units+unit)+:3];

@@ -836,7 +836,7 @@
   // R2-4: the default operator mix and a bundle of four accumulates and two loads
 
   // the spec's rule: ALU everywhere, SHIFT on 0 and on 2 and 3 unless load-store (the last unit
-  // too below five units), MAC on all but the last
+  // too below five units), MAC on every unit
   function automatic bit [31:0] review_default_mix_word(int units);
     bit [31:0] word;
     word = '0;
@@ -844,7 +844,7 @@
       word[3*unit+OPS_ALU] = 1'b1;
       word[3*unit+OPS_SHIFT] = (unit == 0 || ((unit == 2 || unit == 3) && unit < units - 2) ||
                                 (unit == units - 1 && units < 5));
-      word[3*unit+OPS_MAC] = (unit != units - 1);
+      word[3*unit+OPS_MAC] = 1'b1;
     end
     return word;
   endfunction
@@ -922,17 +922,17 @@
       if (UNIT_OPS == '0) begin
         expected = review_default_mix_word(NUM_UNITS);
         case (NUM_UNITS)
-          2: table_word = 32'o37;
-          4: table_word = 32'o3557;
-          6: table_word = 32'o157757;
-          8: table_word = 32'o15557757;
+          2: table_word = 32'o77;
+          4: table_word = 32'o7557;
+          6: table_word = 32'o557757;
+          8: table_word = 32'o55557757;
           default: table_word = expected;
         endcase
         if (table_word != expected)
           fail($sformatf("test: default mix rule gives 'o%0o, the table 'o%0o", expected, table_word));
         for (int unit = 0; unit < NUM_UNITS; unit++) begin
           check(value[3*unit+OPS_ALU] == 1'b1, $sformatf("core %0d UNIT_OPS 'o%0o: no ALU on unit %0d", core, value, unit));
-          check(value[3*unit+OPS_MAC] == (unit != NUM_UNITS - 1),
+          check(value[3*unit+OPS_MAC] == 1'b1,
                 $sformatf("core %0d UNIT_OPS 'o%0o: MAC bit of unit %0d is %0d", core, value, unit, value[3*unit+OPS_MAC]));
           check(value[3*unit+OPS_SHIFT] == table_word[3*unit+OPS_SHIFT],
                 $sformatf("core %0d UNIT_OPS 'o%0o: SHIFT bit of unit %0d is %0d", core, value, unit,

@@ -101,7 +101,7 @@ module pg_cluster #(
   localparam CLIENT_TEST = 1;
   localparam CLIENT_ENGINE = 2;
 
-  // every unit has an ALU and all but the last a multiplier; shifters on units 0, 2 and 3 where those
+  // every unit has an ALU and a multiplier; shifters on units 0, 2 and 3 where those
   // are not load-store units, and on the last unit too where that leaves fewer than two
   function [OPS_W-1:0] default_ops;
     input integer cores;
@@ -117,7 +117,7 @@ module pg_cluster #(
           default_ops[base+`PG_OPS_SHIFT] = (unit == 0) ||
               (((unit == 2) || (unit == 3)) && (unit < NUM_UNITS - 2)) ||
               ((unit == NUM_UNITS - 1) && (NUM_UNITS < 5));
-          default_ops[base+`PG_OPS_MAC] = (unit != NUM_UNITS - 1);
+          default_ops[base+`PG_OPS_MAC] = 1'b1;
         end
       end
     end

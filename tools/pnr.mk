@@ -76,7 +76,7 @@ gate-smoke gate-reset: gate-%: $(GATE_BUILD)/netlist.f
 EQ_JOBS ?= 4
 EQ_WALL ?= 3600
 EQ_FILES_pg_core := rtl/core/pg_core.f
-EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
+EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o557757
 EQ_FILES_pg_cluster := $(RTL_F)
 EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_$(PNR_CLUSTER_BUILD)),-G $(p))
 

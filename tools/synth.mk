@@ -30,7 +30,7 @@ NETLIST_CHECK = python3 syn/netlist_check.py --liberty $(ASAP7_SLOW_LIBS) --netl
 
 SYNTH_JOBS ?= 8
 SYNTH_FILES_pg_core := rtl/core/pg_core.f
-SYNTH_PARAMS_pg_core := -G UNIT_OPS=18\'o157757
+SYNTH_PARAMS_pg_core := -G UNIT_OPS=18\'o557757
 SYNTH_FILES_pg_engine := rtl/cluster/pg_engine.f
 SYNTH_PARAMS_pg_engine := -G NUM_UNITS=$(or $(ENGINE_UNITS),6)
 

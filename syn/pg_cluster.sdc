@@ -2,17 +2,29 @@
 set clock_period 2500
 set tck_period 10000
 
+# clock uncertainty
+# A hold check compares launch and capture on one clock edge, so cycle
+# jitter cancels and, once the clock tree is built, the propagated latencies
+# carry the skew. Hold therefore keeps only 10 ps for the variation of the
+# tree's buffers that extraction does not see, while setup keeps 50 ps.
+set setup_uncertainty 50
+set hold_uncertainty 10
+
+
 # clocks
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 create_clock -name jtag_tck -period $tck_period [get_ports jtag_tck]
-set_clock_uncertainty 50 [get_clocks jtag_tck]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks jtag_tck]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks jtag_tck]
 
 # The logic beyond the clk ports runs on the same clock tree as the cluster,
 # so their delays count from a virtual clock that the layout aligns with the
 # tree.
 create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty 50 [get_clocks clk_ports]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_ports]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_ports]
 
 # ports of the clk domain
 set jtag_ports [get_ports {jtag_tms jtag_tdi jtag_trst_n jtag_tdo}]

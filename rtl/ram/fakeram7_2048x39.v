@@ -7,14 +7,30 @@ module fakeram7_2048x39 (
     output reg [38:0] rd_out
 );
 
-  reg [38:0] memory[0:2047];
+  localparam DEPTH = 2048;
+
+  reg     [38:0] memory[0:DEPTH-1];
+  integer        word;
 
   // read-first, output held while ce_in is low
   always @(posedge clk) begin
-    if (ce_in) begin
+    if (ce_in === 1'b1 && ^{we_in, addr_in} !== 1'bx) begin
       rd_out <= memory[addr_in];
       if (we_in) begin
         memory[addr_in] <= wd_in;
+      end
+    end else if (ce_in !== 1'b0) begin
+      // an unknown enable, write enable or address leaves the output unknown, and every word
+      // that the cycle may have written as well
+      rd_out <= {39{1'bx}};
+      if (we_in !== 1'b0) begin
+        if (^addr_in !== 1'bx) begin
+          memory[addr_in] <= {39{1'bx}};
+        end else begin
+          for (word = 0; word < DEPTH; word = word + 1) begin
+            memory[word] <= {39{1'bx}};
+          end
+        end
       end
     end
   end

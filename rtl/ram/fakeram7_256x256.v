@@ -7,14 +7,30 @@ module fakeram7_256x256 (
     output reg [255:0] rd_out
 );
 
-  reg [255:0] memory[0:255];
+  localparam DEPTH = 256;
+
+  reg     [255:0] memory[0:DEPTH-1];
+  integer         word;
 
   // read-first, output held while ce_in is low
   always @(posedge clk) begin
-    if (ce_in) begin
+    if (ce_in === 1'b1 && ^{we_in, addr_in} !== 1'bx) begin
       rd_out <= memory[addr_in];
       if (we_in) begin
         memory[addr_in] <= wd_in;
+      end
+    end else if (ce_in !== 1'b0) begin
+      // an unknown enable, write enable or address leaves the output unknown, and every word
+      // that the cycle may have written as well
+      rd_out <= {256{1'bx}};
+      if (we_in !== 1'b0) begin
+        if (^addr_in !== 1'bx) begin
+          memory[addr_in] <= {256{1'bx}};
+        end else begin
+          for (word = 0; word < DEPTH; word = word + 1) begin
+            memory[word] <= {256{1'bx}};
+          end
+        end
       end
     end
   end

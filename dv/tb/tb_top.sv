@@ -305,6 +305,38 @@ module tb_top;
   // data TCM backdoor; the blocks of cores that are not built keep the dispatch below legal
   for (genvar core = 0; core < `PG_MAX_CORES; core++) begin : g_backdoor
     if (core < NUM_CORES) begin : g_present
+`ifdef PG_ASAP7_MACROS
+      // each bank is two macros, the second from index 2048
+      function automatic logic [38:0] get(int bank, int index);
+        logic [2:0] bank_half;
+        bank_half = {bank[1:0], index[11]};
+        case (bank_half)
+          3'd0: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]];
+          3'd1: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]];
+          3'd2: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]];
+          3'd3: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]];
+          3'd4: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]];
+          3'd5: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]];
+          3'd6: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]];
+          3'd7: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]];
+        endcase
+      endfunction
+
+      function automatic void put(int bank, int index, logic [38:0] value);
+        logic [2:0] bank_half;
+        bank_half = {bank[1:0], index[11]};
+        case (bank_half)
+          3'd0: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]] = value;
+          3'd1: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]] = value;
+          3'd2: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]] = value;
+          3'd3: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]] = value;
+          3'd4: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]] = value;
+          3'd5: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]] = value;
+          3'd6: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[0].u_macro.memory[index[10:0]] = value;
+          3'd7: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[1].u_macro.memory[index[10:0]] = value;
+        endcase
+      endfunction
+`else
       function automatic logic [38:0] get(int bank, int index);
         case (bank)
           0: return dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[0].u_ram.memory[index];
@@ -322,6 +354,7 @@ module tb_top;
           default: dut.g_core[core].u_core.u_lsu.u_dtcm.g_bank[3].u_ram.memory[index] = value;
         endcase
       endfunction
+`endif
     end else begin : g_present
       function automatic logic [38:0] get(int bank, int index);
         return 'x;

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/ram/fakeram7_2048x39.v
 rtl/ram/pg_ram_sp.v
 rtl/core/pg_secded_enc.v
 rtl/core/pg_secded_dec.v

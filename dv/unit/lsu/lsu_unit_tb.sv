@@ -612,6 +612,38 @@ module lsu_unit_tb;
     expect_true(guard < 20000, "drain timed out");
   endtask
 
+`ifdef PG_ASAP7_MACROS
+  // each bank is two macros, the second from row 2048 (offset bit 15)
+  function automatic logic [38:0] backdoor_word(logic [15:0] offset);
+    logic [2:0] bank_half;
+    bank_half = {offset[3:2], offset[15]};
+    case (bank_half)
+      3'd0: return dut.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]];
+      3'd1: return dut.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]];
+      3'd2: return dut.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]];
+      3'd3: return dut.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]];
+      3'd4: return dut.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]];
+      3'd5: return dut.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]];
+      3'd6: return dut.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]];
+      3'd7: return dut.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]];
+    endcase
+  endfunction
+
+  task automatic backdoor_flip(logic [15:0] offset, logic [38:0] mask);
+    logic [2:0] bank_half;
+    bank_half = {offset[3:2], offset[15]};
+    case (bank_half)
+      3'd0: dut.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]] ^= mask;
+      3'd1: dut.u_dtcm.g_bank[0].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]] ^= mask;
+      3'd2: dut.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]] ^= mask;
+      3'd3: dut.u_dtcm.g_bank[1].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]] ^= mask;
+      3'd4: dut.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]] ^= mask;
+      3'd5: dut.u_dtcm.g_bank[2].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]] ^= mask;
+      3'd6: dut.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[0].u_macro.memory[offset[14:4]] ^= mask;
+      3'd7: dut.u_dtcm.g_bank[3].u_ram.g_data_macro.g_macro[1].u_macro.memory[offset[14:4]] ^= mask;
+    endcase
+  endtask
+`else
   function automatic logic [38:0] backdoor_word(logic [15:0] offset);
     case (offset[3:2])
       2'd0: return dut.u_dtcm.g_bank[0].u_ram.memory[offset[15:4]];
@@ -629,6 +661,7 @@ module lsu_unit_tb;
       default: dut.u_dtcm.g_bank[3].u_ram.memory[offset[15:4]] ^= mask;
     endcase
   endtask
+`endif
 
   task automatic compare_memory(string phase);
     int mismatches;

@@ -10,6 +10,9 @@ PARAMS_default := NUM_CORES=4 NUM_UNITS=6 NUM_REGS=64
 PARAMS_minimal := NUM_CORES=1 NUM_UNITS=2 NUM_REGS=32
 PARAMS_maximal := NUM_CORES=8 NUM_UNITS=8 NUM_REGS=64
 PARAMS_hetero := NUM_CORES=3 NUM_UNITS=4 NUM_REGS=32 UNIT_OPS=36\'h7EF6EB7EF
+# the RAM wrapper's macro branch, which synthesis and layout read, is linted at the minimal build
+PARAMS_macro := $(PARAMS_minimal)
+DEFINES_macro := PG_ASAP7_MACROS
 
 include tools/tools.mk
 -include dv/dv.mk
@@ -31,14 +34,14 @@ all: lint elab test
 # the longest jobs start first, so that make's scheduler leaves none of them to the end
 ci: tools-check lint-maximal $(MUTANT_CI_LONG) lint elab test coverage formal mutants-ci
 
-lint: $(addprefix lint-,$(CONFIGS))
+lint: $(addprefix lint-,$(CONFIGS)) lint-macro
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) lint/verilator.vlt \
-	  $(foreach p,$(PARAMS_$*),-G$(p)) > $(BUILD)/lint/verilator_$*.log 2>&1 \
+	  $(foreach p,$(PARAMS_$*),-G$(p)) $(foreach d,$(DEFINES_$*),-D$(d)) > $(BUILD)/lint/verilator_$*.log 2>&1 \
 	  || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
-	slang --quiet --top $(TOP) -f $(RTL_F) $(foreach p,$(PARAMS_$*),-G $(p)) \
+	slang --quiet --top $(TOP) -f $(RTL_F) $(foreach p,$(PARAMS_$*),-G $(p)) $(foreach d,$(DEFINES_$*),-D $(d)) \
 	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@echo "lint $*: clean"
 

@@ -22,6 +22,12 @@ DV_DEFINES_maximal := +define+PG_NUM_CORES=8 +define+PG_NUM_UNITS=8 +define+PG_N
 # multiplier on unit 1 (36'o3757_3353_3757)
 DV_DEFINES_hetero := +define+PG_NUM_CORES=3 +define+PG_NUM_UNITS=4 +define+PG_NUM_REGS=32 \
   +define+PG_UNIT_OPS_HEX=7EF6EB7EF
+# the minimal build on the simulation models of the ASAP7 macros (the RAM wrapper's macro branch), with a
+# short list of runs of its own; ptcm_span, which fetches every program TCM bundle, runs only here. It is not
+# one of DV_CONFIGS, so the coverage and repair lists leave it out.
+DV_DEFINES_macro := $(DV_DEFINES_minimal) +define+PG_ASAP7_MACROS
+DV_RUNS_macro := smoke isa_mem bank ecc ptcm_span
+DV_MACRO_RESULTS = $(foreach run,$(DV_RUNS_macro),$(DV_BUILD)/sim/macro/$(run).result)
 
 # runs: directed tests on seed 1, random programs on several seeds, and the design-review
 # cases of dv/tests/review_tests.txt (test, configurations, finding) on the configurations listed there
@@ -131,15 +137,15 @@ dv_ci_extra = $(foreach run,$(sort $(foreach config,$(dv_other_configs),$(DV_RUN
 DV_CI_SPREAD := smoke random1 fault_random1
 DV_CI_RESULTS := $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/maximal/$(run).result) \
   $(filter $(DV_BUILD)/sim/default/%,$(call dv_results,sim)) $(call dv_ci_extra,sim) \
-  $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/hetero/$(run).result)
+  $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/hetero/$(run).result) $(DV_MACRO_RESULTS)
 
 test: $(DV_CI_RESULTS)
 	$(call dv_summary,$(DV_CI_RESULTS),simulator)
 
 # every run at every build, and the repair list at every build it names (outside CI)
 .PHONY: test-full
-test-full: $(call dv_results,sim) unit test-repair
-	$(call dv_summary,$(call dv_results,sim),simulator)
+test-full: $(call dv_results,sim) $(DV_MACRO_RESULTS) unit test-repair
+	$(call dv_summary,$(call dv_results,sim) $(DV_MACRO_RESULTS),simulator)
 
 test-verilator: $(call dv_results,verilator)
 	$(call dv_summary,$(call dv_results,verilator),verilator)
@@ -150,4 +156,4 @@ define dv_run_target
 test-$(1)-$(2): $(DV_BUILD)/sim/$(2)/$(1).result
 	@tail -n 2 $(DV_BUILD)/sim/$(2)/$(1).log; grep -qx pass $$<
 endef
-$(foreach config,$(DV_CONFIGS),$(foreach run,$(DV_RUNS_$(config)),$(eval $(call dv_run_target,$(run),$(config)))))
+$(foreach config,$(DV_CONFIGS) macro,$(foreach run,$(DV_RUNS_$(config)),$(eval $(call dv_run_target,$(run),$(config)))))

@@ -8,6 +8,7 @@
   `include "test_isa_mac.svh"
   `include "test_isa_mem.svh"
   `include "test_isa_ctrl.svh"
+  `include "test_ptcm_span.svh"
   `include "test_isa_illegal.svh"
   `include "test_fwd.svh"
   `include "test_cmp_branch.svh"
@@ -76,6 +77,7 @@
   `PG_TEST(isa_mac)
   `PG_TEST(isa_mem)
   `PG_TEST(isa_ctrl)
+  `PG_TEST(ptcm_span)
   `PG_TEST(isa_illegal)
   `PG_TEST(fwd)
   `PG_TEST(cmp_branch)

@@ -2,12 +2,16 @@
 
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
-UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
+UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 lsu_macro-1 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
   xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xfer-1 xfer-2
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
 UNIT_TOP_lsu := lsu_unit_tb
+# the data TCM banks on the simulation models of the ASAP7 macros, through the RAM wrapper's macro branch
+UNIT_LIST_lsu_macro := $(UNIT_LIST_lsu)
+UNIT_TOP_lsu_macro := lsu_unit_tb
+UNIT_ARGS_lsu_macro := +define+PG_ASAP7_MACROS
 UNIT_LIST_exec := dv/unit/exec/exec_unit.f
 UNIT_TOP_exec := exec_unit_tb
 UNIT_LIST_capture := dv/unit/exec/exec_capture.f

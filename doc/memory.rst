@@ -1,7 +1,7 @@
 Load-store unit and data TCM
 ============================
 
-Each core has two load-store units, units ``NUM_UNITS-2`` and ``NUM_UNITS-1``, and a 64 KB data TCM. Each load-store unit has its own port into the data TCM, and the crossbar reaches it through a third, external port. The data TCM is built from four banks of 4096 words of 39 bits (32 data bits and 7 SECDED check bits), word-interleaved on address bits 3:2. Each bank is a single-port RAM behind the RAM wrapper, made of two 2048 x 39 macros.
+Each core has two load-store units, units ``NUM_UNITS-2`` and ``NUM_UNITS-1``, and a 64 KB data TCM. Each load-store unit has its own port into the data TCM, and the crossbar reaches it through a third, external port. The data TCM is built from four banks of 4096 words of 39 bits (32 data bits and 7 SECDED check bits), word-interleaved on address bits 3:2. Each bank is a single-port RAM behind the RAM wrapper, which the ASAP7 build makes of two 2048 x 39 macros (RAM macros below).
 
 .. list-table::
    :header-rows: 1
@@ -159,3 +159,63 @@ Where requests meet
      - order free
    * - any access and the initialisation after reset
      - the access waits for the end of the initialisation
+
+RAM macros
+----------
+
+Every RAM of a core sits behind the single-port RAM wrapper ``pg_ram_sp``, which builds it from flops. The ASAP7 build, which synthesis and layout read, defines ``PG_ASAP7_MACROS``, and the wrapper then maps the two RAM shapes of a core onto the platform's fakeram macros. A RAM of any other shape is built from flops in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - words x bits
+     - macros
+     - macro select
+     - macro address
+   * - data TCM bank
+     - 4096 x 39
+     - two ``fakeram7_2048x39``
+     - word index bit 11 (byte offset bit 15)
+     - word index bits 10:0
+   * - program TCM
+     - 1024 x (32 x NUM_UNITS)
+     - four ``fakeram7_256x256``, write data padded with zeros to 256 bits
+     - bundle bits 9:8
+     - bundle bits 7:0
+
+Only the selected macro has its chip enable asserted, and every macro gets the same write enable, address and write data. The wrapper registers the macro select in each enabled cycle and takes the read data from that macro, so the read data holds its last value while the RAM is not enabled, as in the flop build.
+
+Both macros have one port and no write mask. In a cycle with ``ce_in`` high the macro reads the addressed word, and with ``we_in`` high it also writes ``wd_in`` there and returns the word as it was before the write (read-first). While ``ce_in`` is low the output holds. The simulation models in ``rtl/ram`` have the pins of the platform's LEF and Liberty views. When ``ce_in`` is unknown, or ``ce_in`` is high and ``we_in`` or ``addr_in`` is unknown, a model's output becomes unknown, and so does every word that the cycle may have written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pin
+     - direction
+     - ``fakeram7_2048x39``
+     - ``fakeram7_256x256``
+   * - ``clk``
+     - input
+     - 1
+     - 1
+   * - ``ce_in``
+     - input
+     - 1
+     - 1
+   * - ``we_in``
+     - input
+     - 1
+     - 1
+   * - ``addr_in``
+     - input
+     - 11
+     - 8
+   * - ``wd_in``
+     - input
+     - 39
+     - 256
+   * - ``rd_out``
+     - output
+     - 39
+     - 256

@@ -174,10 +174,16 @@ CI runs the top-level suite at four builds across the tested range. In the simul
      - 32
      - ``36'o3757_3353_3757``: cores 0 and 2 with shifters on units 0, 2 and 3, core 1 with a single multiplier on unit 1
 
+The macro build is the minimal build with ``PG_ASAP7_MACROS`` defined, so that the RAM wrapper's macro branch and the simulation models of the ASAP7 macros run in simulation (:doc:`memory`, RAM macros). The data TCM backdoor of the top-level and load-store unit testbenches follows the define into the arrays of the macro models through the same wrapper hierarchy, so every test runs at the macro build unchanged. In CI it runs ``smoke``, ``isa_mem``, ``bank``, ``ecc`` and ``ptcm_span`` (``make test-RUN-macro``), and the load-store unit testbench runs on the macro models as ``unit-lsu_macro-1``. ``make lint`` lints the macro build as well, and ``make elab`` reads only the four builds without the define. The other runs of the minimal build are not in CI at the macro build. All 59 of them passed there once, in 444 s of wall time with ``make -j2`` on a shared machine.
+
+Faults of the wrapper made by hand, each applied to a copy of the tree, were run against ``unit-lsu_macro-1`` and against ``smoke``, ``isa_mem``, ``bank`` and ``ecc`` at the macro build. A data TCM read select held at zero and a data TCM macro address without its top bit were caught by all five, and a swapped program TCM chip enable by the four top-level runs. A program TCM read select held at zero survived all five, because their programs stay below bundle 256. Of 58 runs of the minimal build at the macro build (all but ``jtag_openocd``) only ``isa_alu``, ``isa_shift``, ``isa_illegal``, ``reset`` and ``core_debug`` caught it. ``ptcm_span`` was added for this reason, and it catches that fault and a select that drops bundle bit 9.
+
+In the last measurements, on eight cores under a load of 45 to 60, the six added runs took 37 s of wall time together, with ``make -j2`` on their result files (31 s of CPU time). Run alone, ``make unit-lsu_macro-1`` took 0.8 s, and ``make test-RUN-macro`` took 7.7 s for ``smoke``, 4.6 s for ``isa_mem``, 6.0 s for ``bank``, 4.3 s for ``ecc`` and 10.8 s for ``ptcm_span``, each with its own compile of the testbench. The same runs without the macros (``make unit-lsu-1``, ``make test-RUN-minimal``) took 0.8 s, 8.9 s, 6.3 s, 4.1 s and 5.3 s.
+
 Tests
 -----
 
-A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero, and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
+A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero (or macro for the runs of the macro build), and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, lsu_macro-1 (the load-store unit on the macro models), exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
 
 The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 
@@ -264,6 +270,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - a bound assertion that every external beat is served by its eighth cycle, and HOLD_EXT above zero under core traffic
      -
      - passes
+   * - ``unit-lsu_macro-1``, and ``smoke``, ``isa_mem``, ``bank``, ``ecc`` and ``ptcm_span`` at the macro build
+     - the RAM wrapper's macro branch and the macro models: address split, chip enable and read select of each macro, write data and widths. ``ptcm_span`` fills all 1,024 bundles of the program TCM with a program in which every bundle after the register clearing adds a value of its own, so that fetch runs through the four program TCM macros, and compares with the model
+     -
+     - passes at the macro build, unit run passes
    * - ``router_reroute``
      - every single operator fault with an idle twin, one run each in reroute-and-split mode, costs no cycle and one reroute
      -
@@ -921,7 +931,7 @@ A proof's cost is mostly in turning the miter into an and-inverter graph, and it
 
 In the last runs of ``make -j2 mutants-proofs-stale`` and ``make -j2 mutants-proofs`` on eight cores under a load of about 30, every proof took from 29 s to 186 s of wall time (M27 the longest), and the note of each row gives its own wall and CPU time. ``make -j2 mutants-ci`` with every key current took 7 min 6 s of wall time and 826 s of CPU time from an empty build folder, with the catching tests on the tree without a mutant, and ``make -j1 mutants-ci`` took 10 min 18 s and 797 s.
 
-Outcomes by unit after the last run of ``make mutants-ci``, in which every recorded proof was taken over under its key:
+Outcomes by unit after the last run of ``make mutants-ci``, in which every recorded proof was taken over under its key, with M76 and M77 run alone since (``make mutants-pick ROWS=M76``, ``make mutants-proofs ROWS=M77``):
 
 .. list-table::
    :header-rows: 1
@@ -1024,10 +1034,10 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
    * - RAM wrapper
      - 2
-     - 0
+     - 1
      - 1
      - 0
-     - 1
+     - 0
    * - core registers
      - 2
      - 2
@@ -1048,12 +1058,12 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
    * - all
      - 68
-     - 54
+     - 55
      - 11
      - 2
-     - 1
+     - 0
 
-M01 and M55 are waived, each with its reason in the table. M76 is open and listed in ``dv/known_failures.txt``: it lies in the RAM wrapper's macro branch (``PG_ASAP7_MACROS``), which only synthesis reads, and both the top-level and the load-store unit testbench reach the data TCM array by a backdoor path that the macro branch does not have, so no testbench simulates it. The proofs of M25, M72, M82 and M83 show logic that no observation depends on: the reset of ``ex1_pred_write_reg`` in ``pg_scoreboard.v``, the reset value of the halted flags in the synchronizer of ``pg_debug_tck.v``, the reset of ``access_done_reg`` in ``pg_core.v`` and the first assignment of ``default_ops`` in ``pg_cluster.v``, which the loop overwrites. Those lines lie outside the self-test and the front end and are still in the RTL. The proof of M61 showed that the producer mask of the self-test's path-session forward selects could be widened without any observable change, because in a path session only the producer writes on the selected path, so the mask was removed and M61 left the table with its line. The self-test unit runs, ``selftest_operator``, ``dr19_defect_record``, ``selftest_clean`` and ``selftest_mux_path`` pass without it. An equivalence proof of the removal itself, on the same core as M61, did not finish within 3,300 s of PDR.
+M01 and M55 are waived, each with its reason in the table. M76 lies in the RAM wrapper's macro branch (``PG_ASAP7_MACROS``), which no testbench simulated before the macro build. It sends every access to the other macro of the bank, and ``unit-lsu_macro-1`` kills it with wrong load data. M77 was proved again because its key covers the macro models, which changed. The proofs of M25, M72, M82 and M83 show logic that no observation depends on: the reset of ``ex1_pred_write_reg`` in ``pg_scoreboard.v``, the reset value of the halted flags in the synchronizer of ``pg_debug_tck.v``, the reset of ``access_done_reg`` in ``pg_core.v`` and the first assignment of ``default_ops`` in ``pg_cluster.v``, which the loop overwrites. Those lines lie outside the self-test and the front end and are still in the RTL. The proof of M61 showed that the producer mask of the self-test's path-session forward selects could be widened without any observable change, because in a path session only the producer writes on the selected path, so the mask was removed and M61 left the table with its line. The self-test unit runs, ``selftest_operator``, ``dr19_defect_record``, ``selftest_clean`` and ``selftest_mux_path`` pass without it. An equivalence proof of the removal itself, on the same core as M61, did not finish within 3,300 s of PDR.
 
 Measured targets
 ----------------

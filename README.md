@@ -70,7 +70,7 @@ The test command, which CI runs, is
 make -j"$(nproc)" ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the four shipped builds), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, and smoke, a random program and a random-fault program at the heterogeneous and maximal builds), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
+It runs `lint` (Verilator -Wall and slang on the four shipped builds and the macro build), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, smoke, a random program and a random-fault program at the heterogeneous and maximal builds, and five runs at the macro build), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
 
 Outside CI:
 
@@ -92,7 +92,7 @@ Outside CI:
 | `make mutants`, `make mutants-proofs`, `make mutants-pick ROWS=...` | the whole mutant table, its equivalence proofs, and the search for the cheapest catching test of new rows. Rows for new lines are drawn with `python3 dv/mutants/mutants.py draw N --files FILE... --since REV` and committed before they run |
 | `make mutants-proofs-stale` | only the equivalence proofs whose recorded key no longer matches, which an RTL change causes; `make mutants-stale` lists them with the time of their last proof |
 
-The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1, 2, 32), maximal (8, 8, 64) and heterogeneous (3 cores, 4 units, 32 registers, core 1 with a single multiplier).
+The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1, 2, 32), maximal (8, 8, 64) and heterogeneous (3 cores, 4 units, 32 registers, core 1 with a single multiplier). The macro build is the minimal build on the simulation models of the ASAP7 RAM macros (`PG_ASAP7_MACROS`), which synthesis and layout read.
 
 ## Measured results
 
@@ -102,7 +102,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | unit testbench runs | 29 of 29 pass | all | `make unit` |
 | whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of the final tree but for the three cover-point lines of `dv/known_failures.txt` | on two cores (`taskset -c 0,1`, `nproc` 2): 86 minutes 35 seconds, 165 minutes of CPU time. On six cores (`taskset -c 2-7`, at the same time as the two-core run): 47 minutes 37 seconds, 204 minutes of CPU time. Both ran every test, unit run, coverage run, proof and mutant row with the outcomes in this table and then stopped at the coverage summary on three cover points of the newly bound checkers, which are listed since. The summary step passes on that run's data with the list | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
 | line and branch coverage of `rtl/` under Verilator, merged over the minimal build (23 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default and maximal builds not measured | lines 97.0% (1,206 of 1,243), branches 95.8% (1,586 of 1,656); per build minimal 92.5% and 87.9%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6%. 118 of 124 cover points reached, the other 6 listed in `dv/known_failures.txt` with their reasons | 90% each over the four builds, every cover point | `make coverage` |
-| mutants (78 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`) | 63 killed, 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55), 1 open and listed (M76) | every row killed or proved, at most two waived | `make mutants-ci` |
+| mutants (78 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`) | 64 killed, 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55). M76 is counted as killed from a run of its row alone (`make mutants-pick ROWS=M76`), after the last `make mutants-ci` | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units in 9 of 9 proofs | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
 | crossbar, one core (no request beat lost, duplicated or misrouted, responses in order per initiator, refused bursts reach no target, grant before NUM_INIT-1 other bursts) | refused bursts proved by PDR, grant bound proved at 4, 6 and 10 initiators, beats bounded to 12 cycles and response order to 10 cycles | all proved | `make formal` |
@@ -166,7 +166,7 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
-| mutants | M76, in the RAM wrapper's macro branch, survives every test, because that branch is read only by synthesis and both testbenches reach the data TCM array by a backdoor path that it does not have. M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
+| mutants | M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
 | layout | the whole default cluster was laid out in neither of two attempts. The first was stopped in global placement after 10 minutes. The second ended with congestion in global routing after 60 minutes (table above). Its best figures are those after the clock tree, +90 ps setup and +25 ps hold, estimated from placement. The 157,841 hold buffers (15% of the instances) and the spacing of the macros beside core 2's data TCM are the likely causes, which no further run has confirmed. `make pnr` therefore lays out the cluster at the minimal build, and the whole cluster's timing is known from synthesis and placement only. |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. The core's layout carries 30,024 hold buffers (26,888 inserted after the clock tree and 3,136 after global routing), and the minimal cluster's 44,804 (25,433 after the clock tree and 19,371 after global routing) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

@@ -72,9 +72,21 @@ def block_figures(work):
         raise ReportError(f"{work}: no single flow folder of logs and reports")
     finish_path = logs[0] / "6_report.json"
     route_path = logs[0] / "5_2_route.json"
+    clock_tree_path = logs[0] / "4_1_cts.json"
+    global_route_path = logs[0] / "5_1_grt.json"
     finish = read_json(finish_path)
     route = read_json(route_path)
+    clock_tree = read_json(clock_tree_path)
+    global_route = read_json(global_route_path)
     counts, corners = read_corners([reports[0] / "6_corners.rpt", reports[0] / "6_wiring.rpt"])
+    if not counts["cells"]:
+        raise ReportError(f"{reports[0]}: no cells counted")
+    hold_buffers = {
+        "clock tree": int(metric(clock_tree, clock_tree_path,
+                                 "cts__design__instance__count__hold_buffer")),
+        "global route": int(metric(global_route, global_route_path,
+                                   "globalroute__design__instance__count__hold_buffer")),
+    }
     return {
         "block": work.name,
         "area": metric(finish, finish_path, "finish__design__instance__area"),
@@ -82,6 +94,7 @@ def block_figures(work):
         "drc": int(metric(route, route_path, "detailedroute__route__drc_errors")),
         "counts": counts,
         "corners": corners,
+        "hold buffers": hold_buffers,
     }
 
 
@@ -119,6 +132,11 @@ def main(folders):
               f"area {figures['area']:.0f} um2, utilization {100 * figures['utilization']:.1f}%, "
               f"{counts['routed nets']} of {counts['signal nets']} nets routed, "
               f"{counts['wiring faults']} wiring faults, {figures['drc']} DRC violations")
+        hold_buffers = figures["hold buffers"]
+        hold_total = sum(hold_buffers.values())
+        print(f"  hold buffers: {hold_buffers['clock tree']} after the clock tree, "
+              f"{hold_buffers['global route']} after global routing, "
+              f"{hold_total} in all, {100 * hold_total / counts['cells']:.1f}% of the cells")
         for corner, (setup, setup_tns, hold, hold_tns) in figures["corners"].items():
             print(f"  {corner}: setup worst {setup:.1f} ps, TNS {setup_tns:.1f} ps; "
                   f"hold worst {hold:.1f} ps, TNS {hold_tns:.1f} ps")

@@ -20,7 +20,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Tag compares, forwarding-fault lookup and a serial allocation of idle units take 3.25 ns in ID at 6 units and 4 ns at 8.
      - serious
      - Static capability is computed in IF2, and ID makes one reroute pick. Other operations are delayed.
-     - ``router_two_faults`` at default, maximal and hetero, passing. ``make synth-core`` with the router at the slow corner and 2.5 ns: ID decode +388.5 ps at 6 units, the core's worst path +326.6 ps (EX1). At 8 units with the default mix (``SYNTH_PARAMS_pg_core="-G NUM_UNITS=8 -G UNIT_OPS=24'o15557757"``): ID decode +300.8 ps, the core's worst path +223.6 ps (IF1), 162,213 cells
+     - ``router_two_faults`` at default, maximal and hetero, passing. ``make synth-core`` with the router at the slow corner and 2.5 ns, revision 28b653d: ID decode +415.6 ps at 6 units, the core's worst path +241.1 ps (EX1). At 8 units with the default mix (``SYNTH_PARAMS_pg_core="-G NUM_UNITS=8 -G UNIT_OPS=24\'o55557757"``): ID decode +268.8 ps, the core's worst path +88.2 ps (EX1, a forwarded operand into a multiplier), 164,676 cells
    * - DR-3
      - Operand select, address add, decode, conflict test and macro steering overflow EX1, and the conflict stall reaches the front end after the bundle has moved on.
      - serious
@@ -115,7 +115,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,701 and 6,655 cycles) and ``make boot-repair-cycles`` at eight cores (40,381 cycles in the last ``test-boot_one_fault_each-maximal``), passing
+     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles) and ``make boot-repair-cycles`` at eight cores (40,247 cycles in the last ``test-boot_one_fault_each-maximal``), passing
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor

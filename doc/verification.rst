@@ -129,7 +129,7 @@ The forwarding check models a fault-free core that runs the rewritten bundles in
 
 The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, shifts after a bundle with two loads in the alternating mix with the shifter of unit 1 faulty, so that the only free shifter is on a load-store unit (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
 
-With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,701 cycles at 6 units (``make unit-engine6-1``) and 6,655 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
+With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,672 cycles at 6 units (``make unit-engine6-1``) and 6,608 cycles at 8 units (``make unit-engine8-1``) with the default mix of a multiply-accumulate on every unit, against the limit of 16,000.
 
 Transfer controller and coordinator testbenches
 -----------------------------------------------
@@ -343,7 +343,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_one_fault_each``
      - every core with one operator fault that has a twin, 900-bundle random images, boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
      -
-     - passes at default (BOOT_CYCLES 31,998) and maximal (40,380)
+     - passes at default (BOOT_CYCLES 31,959) and maximal (40,247)
    * - ``dr19_defect_record``
      - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19
@@ -1069,7 +1069,7 @@ Measured targets
      - met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
-     - 6,701 cycles at 6 units and 6,655 at 8 units, with one multiplier fault and a bus latency of 5 cycles
+     - 6,672 cycles at 6 units and 6,608 at 8 units, with one multiplier fault and a bus latency of 5 cycles
    * - zero added cycles with an empty fault map
      - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
@@ -1078,7 +1078,7 @@ Measured targets
      - met: 14,231 of 14,283 collapsed faults (99.64%) in the synthesized ALU (99.62%), shifter (99.55%) and MAC (99.68%), each counted only when the map holds exactly its operator's bit. The 52 missed are proved by SAT to show under no legal encoding
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
-     - met: 31,998 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,380 at maximal (eight cores), with the top-off patterns in every core's self-test
+     - met: 31,959 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,247 at maximal (eight cores), with the top-off patterns in every core's self-test
    * - 90% line and branch coverage
      - ``make coverage`` (minimal build and unit runs)
      - met for the merged figures of the last CI run: lines 96.7% (1,177 of 1,217), branches 95.5% (1,579 of 1,654), 31 points excluded. 103 of 114 cover points are reached and the other 11 are listed in ``dv/known_failures.txt``. The default, heterogeneous and maximal builds have not been measured

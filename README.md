@@ -108,16 +108,16 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | crossbar, one core (no request beat lost, duplicated or misrouted, responses in order per initiator, refused bursts reach no target, grant before NUM_INIT-1 other bursts) | refused bursts proved by PDR, grant bound proved at 4, 6 and 10 initiators, beats bounded to 12 cycles and response order to 10 cycles | all proved | `make formal` |
 | firewall rights (program TCM, FMAP, KEY and defect record written only with their right, no register write from a load-store port) | proved by PDR for all six initiators at two cores | all proved | `make formal` |
 | debug crossing (one result per request with its own OP, at most one memory access, progress bounds on each side) | proved by PDR with TCK from twice as fast as clk to twelve times slower, bounds proved per side | all proved | `make formal` |
-| fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,479 cycles | none by itself | `make test-boot_cycles-default` |
+| fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,480 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,718 cycles, 53 of them top-off patterns (10,062 at 2 units, 14,046 at 8) | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns (only exactly that operator's fault-map bit set counts) | 14,231 of 14,283 (99.64%): ALU 99.62%, shifter 99.55%, MAC 99.68%, 117 of them by the top-off patterns. The 52 missed are proved by SAT to show under no legal encoding, and the netlists have no tied cell input and no gate without an output | 98% | `make diagnosis` |
-| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 31,998 cycles with 4 cores, 40,380 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
-| engine, 1024-bundle image with one multiplier fault | 6,327 to 6,752 cycles at two to eight units (6,701 at six, 6,655 at eight) | under 16,000 at six units | `make unit-engine` |
-| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +326.6 ps (EX1 execute, every other stage +346 ps or more), 114,927 cells, area 51,934 um2 | no negative slack | `make synth-core` |
-| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +171.5 ps (EX2), 715,390 cells with 96,453 registers and 48 RAM macros, area 245,635 um2, none with two inputs on one net; self-test units +1,017 ps. 9 min with 3 synthesis threads | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
-| one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +955 ps, 17,357 cells; +571 ps, 25,300 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
+| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 31,959 cycles with 4 cores, 40,247 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
+| engine, 1024-bundle image with one multiplier fault, default mix of each unit count | 6,602 to 6,701 cycles at two to eight units (6,672 at six, 6,608 at eight) | under 16,000 at six units | `make unit-engine` |
+| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +241.1 ps (EX1 execute, every other stage +248 ps or more, ID decode +415.6 ps), 117,286 cells, area 52,259 um2. 3 min with 3 synthesis threads | no negative slack | `make synth-core` |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +215.9 ps (EX2), 724,789 cells with 96,900 registers and 48 RAM macros, area 246,542 um2, none with two inputs on one net; self-test units +1,078 ps. 22 min with 3 synthesis threads on a shared machine | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
+| one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +806 ps, 18,785 cells; +640 ps, 29,168 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The figures of `make synth-core` were measured on the RTL of revision 1c98c32, whose core is that of the final RTL (revision 4e202ac). Those of `make synth` were measured on the final RTL, and those of `make synth-engine` before the split MFSR capture (one 32-bit register in decode) and the transfer abort landed. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of -18.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. The core's row was made on revision 1c98c32 in 14 minutes on two threads, and the cluster's on the final RTL in 10 minutes on three (`PNR_JOBS`). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth-core`, `make synth`, `make synth-engine`, the gate-level runs, the self-test, engine and boot cycles and `make diagnosis` were measured on revision 28b653d, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. The core's row was made on revision 1c98c32 in 14 minutes on two threads, and the cluster's on the final RTL in 10 minutes on three (`PNR_JOBS`). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
@@ -137,8 +137,8 @@ The whole default cluster was placed and given its clock tree, but global routin
 
 | check | result | target | make target |
 |---|---|---|---|
-| synthesized default cluster (netlist of `make synth` on the final RTL, 715,390 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
-| the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 12 s | pass | `make gate-reset` |
+| synthesized default cluster (netlist of `make synth` on revision 28b653d, 724,789 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
+| the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 15 s | pass | `make gate-reset` |
 | equivalence of the routed netlist of the core with its RTL (revision 1c98c32), the 12 RAM macros compared at their pins | equivalent in 268 s on 2 threads (366 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster with its RTL (final RTL), the 12 RAM macros compared at their pins | equivalent in 112 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 

@@ -5,15 +5,18 @@ PERF_KERNELS := fir16 fir32 fft dct
 PERF_MODES := engine delay
 PERF_RUNS := $(foreach kernel,$(PERF_KERNELS),$(foreach mode,$(PERF_MODES),$(kernel)-$(mode)))
 PERF_TABLE := $(PERF_DIR)/kernels.txt
+PERF_SPLITS := $(PERF_DIR)/split_bundles.txt
 
 .PHONY: perf boot-repair-cycles
 
 # a run writes its rows and pass or fail, and never stops make, so that the table shows every case
 $(PERF_DIR)/%.result: dv-force
 	@mkdir -p $(@D)
+	@rm -f $(PERF_DIR)/$*.bundles
 	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),1,$(DV_DEFINES_default) \
 	  +TEST=kernel_perf +SEED=1 +KERNEL=$(word 1,$(subst -, ,$*)) +PERF_MODE=$(word 2,$(subst -, ,$*)) \
-	  +PERF_OUT=$(PERF_DIR)/$*.tsv) > $(PERF_DIR)/$*.log 2>&1; then echo pass > $@; else echo fail > $@; fi
+	  +PERF_OUT=$(PERF_DIR)/$*.tsv +PERF_BUNDLES=$(PERF_DIR)/$*.bundles) > $(PERF_DIR)/$*.log 2>&1; \
+	then echo pass > $@; else echo fail > $@; fi
 	@test -s $(PERF_DIR)/$*.tsv || echo "$(subst -,	,$*)	-	-	-	-	-	-	-	-	not run, see $(PERF_DIR)/$*.log" \
 	  > $(PERF_DIR)/$*.tsv
 	@echo "perf $*: $$(cat $@)"
@@ -32,11 +35,22 @@ $(PERF_TABLE): $(addprefix $(PERF_DIR)/,$(addsuffix .result,$(PERF_RUNS)))
 	      $(PERF_DIR)/$$kernel-delay.tsv $(PERF_DIR)/$$kernel-engine.tsv; \
 	  done; } > $@
 
-perf: $(PERF_TABLE)
-	@cat $<
+# slot use of each loop and the bundles that split under some single operator fault, after
+# engine repair
+$(PERF_SPLITS): $(PERF_TABLE)
+	@for kernel in $(PERF_KERNELS); do \
+	  if [ -s $(PERF_DIR)/$$kernel-engine.bundles ]; then cat $(PERF_DIR)/$$kernel-engine.bundles; \
+	  else echo "$$kernel: not run, see $(PERF_DIR)/$$kernel-engine.log"; fi; \
+	done > $@
+
+# the table's header names the unmarked column, so the count starts at its second line
+perf: $(PERF_TABLE) $(PERF_SPLITS)
+	@cat $(PERF_TABLE)
+	@echo
+	@cat $(PERF_SPLITS)
 	@failed=$$(grep -l fail $(addprefix $(PERF_DIR)/,$(addsuffix .result,$(PERF_RUNS))) | wc -l); \
-	missed=$$(grep -c -E 'missed|not run|unmarked' $< || true); \
-	echo "perf: $$failed of $(words $(PERF_RUNS)) runs failed a check, $$missed rows missed a target or did not run, table $<"; \
+	missed=$$({ tail -n +2 $(PERF_TABLE); cat $(PERF_SPLITS); } | grep -c -E 'missed|not run|unmarked|marks differ' || true); \
+	echo "perf: $$failed of $(words $(PERF_RUNS)) runs failed a check, $$missed rows missed a target or did not run, tables $(PERF_TABLE) and $(PERF_SPLITS)"; \
 	[ $$failed -eq 0 ] && [ $$missed -eq 0 ]
 
 # every self-test, boot repair and firewall run at every build it applies to

@@ -2,7 +2,9 @@
   // +PERF_MODE=engine boots with REPAIR_CFG.REBIND and the router in reroute-and-split mode,
   // +PERF_MODE=delay boots without rebinding and the router in delay-only mode. Every case is
   // one faulty operator that has a healthy twin of its class in the core; the cores take one
-  // case each per boot. Rows go to +PERF_OUT as tab-separated text.
+  // case each per boot. Rows go to +PERF_OUT as tab-separated text. In engine mode the bundles
+  // that split under some fault go to +PERF_BUNDLES, and ENGINE_MARKED of every case must
+  // equal the count of those bundles.
   typedef struct {
     int unit;
     int operator_index;
@@ -69,7 +71,8 @@
     for (int core = 0; core < NUM_CORES; core++) kernel_check_outputs(core);
   endtask
 
-  task automatic perf_row(string kernel, string mode, string fault, int core, bit [31:0] base_cycles, bit ok);
+  task automatic perf_row(string kernel, string mode, string fault, int core, bit [31:0] base_cycles, bit ok,
+                          int expected_marked = -1);
     bit [31:0] cycles;
     bit [31:0] fallback;
     bit [31:0] unmarked;
@@ -97,6 +100,11 @@
       check(unmarked == 0, $sformatf("%s, %s: FALLBACK_UNMARKED %0d on bundles the engine did not mark", kernel,
                                      fault, unmarked));
       if (unmarked != 0) verdict = {verdict, ", unmarked fallback"};
+      if (expected_marked >= 0) begin
+        check(marked == expected_marked, $sformatf("%s, %s: ENGINE_MARKED %0d, the schedule has %0d bundles that split",
+                                                   kernel, fault, marked, expected_marked));
+        if (marked != expected_marked) verdict = {verdict, ", marks differ"};
+      end
     end
     $fdisplay(perf_file, "%s\t%s\t%s\t%0d\t%0d\t%0.1f\t%0d\t%0d\t%0d\t%0d\t%s", kernel, mode, fault, cycles, base_cycles,
               added, fallback, unmarked, reroutes, marked, verdict);
@@ -140,12 +148,25 @@
     end
     perf_row(kernel, mode, "none", 0, base_cycles, 1);
 
+    if (!delay_only && $value$plusargs("PERF_BUNDLES=%s", path)) begin
+      int bundles_file;
+      bundles_file = $fopen(path, "w");
+      if (bundles_file == 0) begin
+        fail($sformatf("cannot open %s", path));
+      end else begin
+        $fwrite(bundles_file, "%s", kernel_cases[0].loop_summary(NUM_UNITS));
+        $fwrite(bundles_file, "%s", kernel_cases[0].split_bundles());
+        $fclose(bundles_file);
+      end
+    end
+
     perf_cases(cases);
     for (int first = 0; first < cases.size(); first += NUM_CORES) begin
       perf_boot(kernel, delay_only, cases, first, ok);
       for (int core = 0; core < NUM_CORES && first + core < cases.size(); core++)
         perf_row(kernel, mode, $sformatf("unit %0d %s", cases[first+core].unit,
-                                         operator_name(cases[first+core].operator_index)), core, base_cycles, ok);
+                                         operator_name(cases[first+core].operator_index)), core, base_cycles, ok,
+                 kernel_cases[core].marked_count('{cases[first+core].unit, cases[first+core].operator_index}));
     end
     $fclose(perf_file);
   endtask

@@ -100,11 +100,14 @@ package pg_kernel_pkg;
   // where a loop landed in the program, for the performance report
   typedef struct {
     string name;
+    int first;
     int body_start;
     int body_bundles;
     int count;
     int ops_per_class[6];
     int slots;
+    int full;
+    int last;
     string bound;
   } loop_report_t;
 
@@ -215,6 +218,7 @@ package pg_kernel_pkg;
           $fatal(1, "%s: bundle %0d differs from one loop body earlier", loop.name, abs_time);
 
       // prologue, with the loop set-up three bundles ahead of the body
+      report.first = prog.size();
       for (int abs_time = 0; abs_time < start - 2; abs_time++) void'(append(flat[abs_time]));
       if (slot_free(flat[start-3], 0) && start - 3 >= 0) begin
         loop_at = prog.size() - 1;
@@ -227,6 +231,7 @@ package pg_kernel_pkg;
       for (int abs_time = start; abs_time < start + body; abs_time++) void'(append(flat[abs_time]));
       prog.put(loop_at, 0, enc_loop(0, count, prog.size() - 1 - loop_at));
       for (int abs_time = start + count * body; abs_time < span; abs_time++) void'(append(flat[abs_time]));
+      report.last = prog.size() - 1;
       prog.seal();
 
       report.name = loop.name;
@@ -235,12 +240,18 @@ package pg_kernel_pkg;
       report.bound = loop.bound;
       report.slots = body * num_units;
       for (int cls = 0; cls < 6; cls++) report.ops_per_class[cls] = 0;
-      for (int index = report.body_start; index < report.body_start + body; index++)
+      report.full = 0;
+      for (int index = report.body_start; index < report.body_start + body; index++) begin
+        int used;
+        used = 0;
         for (int unit = 0; unit < num_units; unit++) begin
           int cls;
           cls = f_class(bundle_get(prog.bundles[index], unit));
           if (cls < 6) report.ops_per_class[cls]++;
+          if (cls != CLASS_NOP) used++;
         end
+        if (used == num_units) report.full++;
+      end
       loops.push_back(report);
     endfunction
 
@@ -374,6 +385,168 @@ package pg_kernel_pkg;
     return waits;
   endfunction
 
+  // engine rules for one faulty operator, used for the report of the bundles that split
+  typedef struct {
+    int unit;
+    int operator_index;
+  } operator_fault_t;
+
+  function automatic int class_operator(int cls);
+    case (cls)
+      CLASS_ALU: return OPS_ALU;
+      CLASS_SHIFT: return OPS_SHIFT;
+      CLASS_MAC: return OPS_MAC;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic string operator_label(int operator_index);
+    case (operator_index)
+      OPS_ALU: return "ALU";
+      OPS_SHIFT: return "SHIFT";
+      default: return "MAC";
+    endcase
+  endfunction
+
+  function automatic bit is_load(slot_t op);
+    return f_class(op) == CLASS_MEM && f_op(op) <= MEM_LDBU;
+  endfunction
+
+  function automatic bit is_store(slot_t op);
+    return f_class(op) == CLASS_MEM && f_op(op) >= MEM_STW;
+  endfunction
+
+  // an operation that writes a general register other than by a load
+  function automatic bit writes_register(slot_t op);
+    int reads[$];
+    int writes[$];
+    if (is_load(op)) return 0;
+    op_resources(op, reads, writes);
+    foreach (writes[index]) if (writes[index] < RES_PRED) return 1;
+    return 0;
+  endfunction
+
+  // conditions 1 and 2 of the capability rule
+  function automatic bit can_stay(pg_core_view view, slot_t op, int unit, operator_fault_t fault);
+    int cls;
+    cls = f_class(op);
+    if (!view.capable(unit, cls)) return 0;
+    return !(unit == fault.unit && class_operator(cls) == fault.operator_index);
+  endfunction
+
+  // conditions 1, 2 and 4, with loaded holding the load-store units that issued a load in the
+  // bundle before
+  function automatic bit can_move(pg_core_view view, slot_t op, int unit, operator_fault_t fault, bit [7:0] loaded);
+    if (!can_stay(view, op, unit, fault)) return 0;
+    return !(loaded[unit] && writes_register(op));
+  endfunction
+
+  // breadth-first search from the operation that cannot stay to a NOP or back to its unit,
+  // nodes and edges in ascending unit order; 0 when the engine leaves the bundle marked
+  function automatic bit rebind_bundle(pg_core_view view, ref bundle_t bundle, input operator_fault_t fault,
+                                       input bit [7:0] loaded);
+    bundle_t work;
+    work = bundle;
+    for (int round = 0; round < view.num_units; round++) begin
+      int start;
+      int parent[8];
+      bit reached[8];
+      int frontier[$];
+      int sink;
+      int node;
+      bundle_t moved;
+      start = -1;
+      for (int unit = 0; unit < view.num_units && start < 0; unit++) begin
+        slot_t op;
+        op = bundle_get(work, unit);
+        if (f_class(op) != CLASS_NOP && f_class(op) != CLASS_CTRL && !can_stay(view, op, unit, fault)) start = unit;
+      end
+      if (start < 0) begin
+        bundle = work;
+        return 1;
+      end
+
+      for (int unit = 0; unit < 8; unit++) reached[unit] = 0;
+      frontier.delete();
+      frontier.push_back(start);
+      sink = -1;
+      while (frontier.size() > 0 && sink < 0) begin
+        int next[$];
+        next.delete();
+        foreach (frontier[index]) begin
+          slot_t op;
+          if (sink >= 0) break;
+          op = bundle_get(work, frontier[index]);
+          for (int unit = 0; unit < view.num_units && sink < 0; unit++) begin
+            slot_t target;
+            target = bundle_get(work, unit);
+            if (unit == frontier[index] || f_class(target) == CLASS_CTRL) continue;
+            if (unit != start && reached[unit]) continue;
+            if (!can_move(view, op, unit, fault, loaded)) continue;
+            if (is_store(op) && is_store(target)) continue;
+            parent[unit] = frontier[index];
+            if (unit == start || f_class(target) == CLASS_NOP) begin
+              sink = unit;
+            end else begin
+              reached[unit] = 1;
+              next.push_back(unit);
+            end
+          end
+        end
+        frontier = next;
+      end
+      if (sink < 0) return 0;
+
+      // every operation on the path moves one step along it
+      moved = work;
+      node = sink;
+      do begin
+        moved = bundle_set(moved, node, bundle_get(work, parent[node]));
+        node = parent[node];
+      end while (node != start);
+      if (sink != start) moved = bundle_set(moved, start, enc_nop());
+      work = moved;
+    end
+    return 0;
+  endfunction
+
+  // bundles that the engine leaves marked under one fault, in address order as the engine
+  // walks them. At the first bundle of a loop body both load-store units count as loaded.
+  function automatic void marked_bundles(pg_program prog, operator_fault_t fault, ref int marked[$]);
+    bit [7:0] loaded;
+    bit body_first[int];
+    marked.delete();
+    foreach (prog.bundles[index]) begin
+      slot_t control;
+      control = bundle_get(prog.bundles[index], 0);
+      if (f_class(control) == CLASS_CTRL && (f_op(control) == CTRL_LOOP || f_op(control) == CTRL_LOOPR))
+        body_first[index+3] = 1;
+    end
+    loaded = '0;
+    foreach (prog.bundles[index]) begin
+      bundle_t bundle;
+      bundle = prog.bundles[index];
+      if (body_first.exists(index))
+        for (int unit = 0; unit < prog.view.num_units; unit++) if (prog.view.is_lsu(unit)) loaded[unit] = 1;
+      if (!rebind_bundle(prog.view, bundle, fault, loaded)) marked.push_back(index);
+      loaded = '0;
+      for (int unit = 0; unit < prog.view.num_units; unit++) if (is_load(bundle_get(bundle, unit))) loaded[unit] = 1;
+    end
+  endfunction
+
+  // every operator whose class has another unit with that operator
+  function automatic void twin_faults(pg_core_view view, ref operator_fault_t faults[$]);
+    faults.delete();
+    for (int operator_index = 0; operator_index < 3; operator_index++) begin
+      int units;
+      units = 0;
+      for (int unit = 0; unit < view.num_units; unit++) units += int'(view.ops[unit][operator_index]);
+      if (units < 2) continue;
+      for (int unit = 0; unit < view.num_units; unit++)
+        if (view.ops[unit][operator_index]) faults.push_back('{unit, operator_index});
+    end
+  endfunction
+
   // independent arithmetic of the kernels
 
   // accumulator read-out with rounding shift and signed 32-bit saturation
@@ -474,11 +647,57 @@ package pg_kernel_pkg;
         int used;
         loop = builder.loops[index];
         used = loop.slots - loop.ops_per_class[CLASS_NOP];
-        text = {text, $sformatf("%s: body %0d bundles x %0d, %0d of %0d slots (ALU %0d, SHIFT %0d, MAC %0d, MEM %0d, CTRL %0d), bound by %s\n",
+        text = {text, $sformatf("%s: body %0d bundles x %0d, %0d of %0d slots (ALU %0d, SHIFT %0d, MAC %0d, MEM %0d, CTRL %0d), %0d full bundles, bound by %s\n",
                                 loop.name, loop.body_bundles, loop.count, used, loop.slots, loop.ops_per_class[CLASS_ALU],
                                 loop.ops_per_class[CLASS_SHIFT], loop.ops_per_class[CLASS_MAC], loop.ops_per_class[CLASS_MEM],
-                                loop.ops_per_class[CLASS_CTRL], loop.bound)};
+                                loop.ops_per_class[CLASS_CTRL], loop.full, loop.bound)};
       end
+      return text;
+    endfunction
+
+    // where a bundle sits: set-up, prologue, body or drain of a loop, or the end
+    function string phase(int index);
+      foreach (builder.loops[number]) begin
+        loop_report_t loop;
+        loop = builder.loops[number];
+        if (index < loop.first) return $sformatf("%s set-up", loop.name);
+        if (index < loop.body_start) return $sformatf("%s prologue %0d", loop.name, index - loop.first);
+        if (index < loop.body_start + loop.body_bundles)
+          return $sformatf("%s body %0d", loop.name, index - loop.body_start);
+        if (index <= loop.last)
+          return $sformatf("%s drain %0d", loop.name, index - loop.body_start - loop.body_bundles);
+      end
+      return "end";
+    endfunction
+
+    // bundles that the engine leaves marked under one fault
+    function int marked_count(operator_fault_t fault);
+      int marked[$];
+      marked_bundles(prog, fault, marked);
+      return marked.size();
+    endfunction
+
+    // every bundle that some single operator fault with a twin leaves marked, so that the
+    // router splits it: phase, operations by slot and the faults
+    function string split_bundles();
+      operator_fault_t faults[$];
+      string split_by[int];
+      string text;
+      twin_faults(prog.view, faults);
+      foreach (faults[number]) begin
+        int marked[$];
+        string label;
+        marked_bundles(prog, faults[number], marked);
+        label = $sformatf("%s of unit %0d", operator_label(faults[number].operator_index), faults[number].unit);
+        foreach (marked[index])
+          split_by[marked[index]] = split_by.exists(marked[index]) ? {split_by[marked[index]], ", ", label} : label;
+      end
+      text = "";
+      foreach (split_by[index])
+        text = {text, $sformatf("%s: %s (bundle %0d): %s; split by %s\n", kind, phase(index), index,
+                                disasm_bundle(prog.bundles[index], prog.view.num_units), split_by[index])};
+      if (split_by.size() == 0)
+        text = $sformatf("%s: no bundle splits under a single operator fault with a twin\n", kind);
       return text;
     endfunction
   endclass

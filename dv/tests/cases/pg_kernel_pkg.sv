@@ -292,11 +292,13 @@ package pg_kernel_pkg;
       prog.seal();
     endfunction
 
-    // a load-store unit that loads cannot take a register-writing operation in the next bundle
+    // a load-store unit that loads cannot take a register-writing operation in the next bundle.
+    // A set-up bundle keeps one slot free, so that the engine can move the operation of a faulty
+    // operator there instead of leaving the bundle to split.
     function bit setup_fits(int index, slot_t op);
       int slot;
       slot = prog.free_slot(index, op, -1);
-      if (slot < 0) return 0;
+      if (slot < 0 || $countones(prog.used[index]) >= num_units - 1) return 0;
       if (index > 0 && prog.view.is_lsu(slot)) begin
         slot_t previous;
         previous = bundle_get(prog.bundles[index-1], slot);

@@ -65,7 +65,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A FIR loop that keeps every MAC busy splits every bundle after one MAC fault, and no rebinding can do better than +50%.
      - serious
      - The default mix has spare MAC units beyond what the kernels keep busy, and kernels are reported with the resource that bounds them (see R2-4).
-     - ``make perf`` (kernel table of the README): FIR with 32 taps, FFT and DCT within 15% for every fault, FIR with 16 taps over the limit for every MAC fault (+20.2%, KR-5)
+     - ``make perf`` (kernel table of the README): every kernel within 15% for every fault, the DCT's worst at +8.2%, met
    * - DR-12
      - MISRs on the register write port miss the accumulate result and the saturation logic, and random operands take millions of cycles to saturate an accumulator.
      - serious
@@ -140,7 +140,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - With MAC on units 1 to 4, a FIR loop that issues four accumulates per bundle has no twin for a faulty MAC, so every bundle splits.
      - serious
      - A fifth MAC on unit 0 in the default mix. Four accumulators allow at most four accumulates per bundle, so a twin is always free of accumulates. It can take the faulted operation when its slot holds no memory or control operation.
-     - ``r2_default_mix``, passing at the four builds, for the default mix and a bundle of four accumulates. The faulty-MAC case runs in ``make perf``: every MAC fault costs the FIR with 32 taps 10.5% and the one with 16 taps 20.2%, whose read-out bundles hold five MAC-class operations
+     - ``r2_default_mix``, passing at the four builds, for the default mix and a bundle of four accumulates. The faulty-MAC case runs in ``make perf``: with a MAC on every unit and read-out bundles free of memory operations, no MAC fault adds a cycle to either FIR
    * - R2-5
      - After reset the data TCM holds random bits, so a byte store merges into a word that decodes as uncorrectable and is dropped, or is corrected into garbage.
      - serious
@@ -174,8 +174,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - KR-5
      - The 16-tap FIR cannot meet 15% by any per-bundle repair. Every bundle of its 16-bundle body holds four accumulates, and four read-out bundles hold a fifth MAC-class operation. With one MAC faulty, four healthy MAC units remain, so no read-out bundle has room for its fifth operation and each costs a cycle (+25% in the loop body).
      - serious
-     - None possible without rewriting the kernel, which the kernel target does not allow. The kernel stays in the kernel table and in the known issues with this count.
-     - ``make perf``: FIR with 16 taps at +20.2% for every MAC fault, missed
+     - The default mix puts a MAC on every unit, and the shipped schedule keeps the read-out bundles free of memory operations. The window sits in a ring of eight registers, so that each pass loads two new words and every bundle with four accumulates holds at most one load-store operation.
+     - ``make perf``: FIR with 16 taps at 281 cycles under every single operator fault, no bundle marked, met
    * - KR-6
      - With shifters on units 0, 2 and 5, the FFT with the shifter of unit 0 (or 2) faulty takes 180 cycles against 149 (+20.8%). Two bundles of its body hold two shifts, the only other shifter is on load-store unit 5, and the multi-cycle rule keeps unit 5 from writing a register in the cycle after its load, which the bundle before always holds.
      - serious

@@ -357,9 +357,9 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - DR-11
      - passes at default (the kernels are scheduled for six units)
    * - ``kernel_perf`` (``kernel_fir_mac_fault``)
-     - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair
+     - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair. ENGINE_MARKED of each case must equal the count of bundles that the testbench's own walk of the engine rules leaves unfixed, and those bundles are listed with their phase, operations and faults in ``build/perf/split_bundles.txt``
      - DR-11, DR-20, R2-4
-     - outside ``make test``. met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - outside ``make test``. met for every kernel: no fault adds a cycle to either FIR or the FFT, and the DCT's worst is +8.2% (MAC of units 0 to 3, two split bundles in each 22-bundle body). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - ``boot_single_multiplier``
      - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped with core 0's task. Hosts, REMAP, TASK_STATE, COORD and DEFECT as the model plans them, results as the fault-free model's
      - DR-8
@@ -1066,7 +1066,7 @@ Measured targets
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
      - ``make perf`` (table in ``build/perf/kernels.txt``)
-     - met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - met for every kernel: no fault adds a cycle to either FIR or the FFT, and the DCT's worst is +8.2% (MAC of units 0 to 3, two split bundles in each 22-bundle body). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
      - 6,701 cycles at 6 units and 6,655 at 8 units, with one multiplier fault and a bus latency of 5 cycles

@@ -40,12 +40,16 @@ DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS)) $(addprefix fault_
 $(foreach config,$(DV_CONFIGS),$(eval DV_RUNS_$(config) := $(DV_RUNS) $(call dv_review_runs,$(config)) \
   $(if $(filter minimal,$(config)),,$(DV_MULTICORE_TESTS))))
 
+# faults of the kernel target runs (kernel_target_fir16 ...), read by the test at run time
+DV_KERNEL_TARGET_LIST := dv/tests/kernel_target_runs.txt
+
 # these runs start from a random initial state of the cluster
 DV_RANDOM_INIT := smoke random3
 
 dv_test = $(if $(filter random%,$(1)),random,$(if $(filter fault_random%,$(1)),fault_random,$(1)))
 dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),$(if $(filter fault_random%,$(1)),$(patsubst fault_random%,%,$(1)),1))
-dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1))
+dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1)) \
+  $(if $(filter kernel_target_%,$(1)),+KERNEL_TARGET_LIST=$(DV_KERNEL_TARGET_LIST))
 
 # make starts the runs in this order, so that no long run is left to the end: the largest configuration
 # first and, within one, the runs that took longest (a random initial state, repeated boots with self-test)

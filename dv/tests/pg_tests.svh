@@ -28,6 +28,7 @@
   `include "test_fault_directed.svh"
   `include "test_kernel_run.svh"
   `include "test_kernel_perf.svh"
+  `include "test_kernel_target.svh"
   `include "test_boot_repair_common.svh"
   `include "test_selftest_diagnosis.svh"
   `include "test_boot_repair_faults.svh"
@@ -116,6 +117,10 @@
   `PG_TEST(kernel_fft)
   `PG_TEST(kernel_dct)
   `PG_TEST(kernel_perf)
+  `PG_TEST(kernel_target_fir16)
+  `PG_TEST(kernel_target_fir32)
+  `PG_TEST(kernel_target_fft)
+  `PG_TEST(kernel_target_dct)
   `PG_TEST(selftest_operator)
   `PG_TEST(selftest_mux_path)
   `PG_TEST(selftest_clean)

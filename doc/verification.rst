@@ -359,7 +359,11 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``kernel_perf`` (``kernel_fir_mac_fault``)
      - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair
      - DR-11, DR-20, R2-4
-     - outside ``make test``. met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - outside ``make test``. With a MAC on every unit, after engine repair: met for FIR with 16 taps (worst +14.5%, MAC of units 0 to 3), FIR with 32 taps (worst +7.5%, the same MACs), FFT (no fault adds a cycle) and DCT (worst +8.2%, MAC of units 0 to 3). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle. These are the engine runs of ``make perf`` (``make build/perf/KERNEL-engine.result``) on revision c91c324. The delay-only runs were not repeated on this mix
+   * - ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft``, ``kernel_target_dct``
+     - each kernel in one boot after engine repair, cores 0 to 2 with the MAC, ALU and shifter fault of ``dv/tests/kernel_target_runs.txt`` and core 3 fault-free: at most 15% over the fault-free count of the schedule, core 3 exactly at that count, FALLBACK_UNMARKED zero and results as the fault-free model's (Kernel target below)
+     - DR-11
+     - pass at default
    * - ``boot_single_multiplier``
      - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped with core 0's task. Hosts, REMAP, TASK_STATE, COORD and DEFECT as the model plans them, results as the fault-free model's
      - DR-8
@@ -526,6 +530,53 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the 14 runs pass at default
 
 Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). ``make diagnosis`` measures the stuck-at localization with kyupy on the synthesized unit netlists (DR-12), and ``make pnr`` lays out one core whole and the cluster at the minimal build (DR-22).
+
+Kernel target
+~~~~~~~~~~~~~
+
+The kernel target is checked in ``make test`` by one run per kernel at the default build: ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft`` and ``kernel_target_dct``. Each run boots once with REPAIR_CFG.REBIND set and the router in reroute-and-split mode. The host writes the fault maps before boot, and the fault plant holds bit 4 of the faulty operator's result at one. Cores 0, 1 and 2 each carry one faulty operator with a healthy twin in the core (a MAC, an ALU and a shifter, in that order), and core 3 runs with an empty map. The faults are listed in ``dv/tests/kernel_target_runs.txt`` as kernel, unit and operator. Each is the worst fault of its operator class in ``make perf`` after engine repair (most cycles, the lowest unit on a tie), and the list is chosen again when a schedule changes.
+
+A run passes when the data TCMs, registers, external memory and AXI writes equal the fault-free model's and the kernel outputs equal the arithmetic computed in the testbench, FALLBACK_UNMARKED is zero on every core, and CYCLES of every faulty core is at most 15% above the fault-free count. CYCLES of core 3 must equal the fault-free count exactly, with INTERLOCK, HOLD_BANK, HOLD_MERGE, REROUTES and FALLBACK_CYCLES at zero.
+
+The fault-free count is computed in the test from the kernel's schedule by the cycle-count rule of :doc:`pipeline`, and is never taken from a run. It is the sum of these terms:
+
+* entry, 2 cycles, because the entry bundle issues in the third counted cycle
+* setup, the straight-line bundles before the last loop body (set-up code and prologues, and for the DCT also the row pass's epilogue)
+* loops, the body bundles of each loop times its trips, because a loop-back costs no cycle
+* drain, the bundles between the last loop body and the HALT
+* waits, the interlock waits of the schedule by the latencies of :doc:`isa`
+* halt, the HALT bundle's issue cycle and the cycles until the last operation leaves EX3 (four when the bundle before the HALT holds an operation)
+
+Hold cycles are not a term. The kernels have no bank conflict and no sub-word store, and the fault-free core must show no hold. The figures below come from the runs of ``make test-kernel_target_KERNEL-default`` on revision c91c324.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - entry, setup, loops, drain, waits, halt
+     - fault-free count
+     - core 3
+     - MAC, ALU and shifter fault (cores 0, 1, 2)
+   * - FIR, 16 taps
+     - 2, 49, 16 x 13, 33, 0, 5
+     - 297
+     - 297
+     - 340 (+14.5%), 297, 297
+   * - FIR, 32 taps
+     - 2, 85, 32 x 13, 65, 0, 5
+     - 573
+     - 573
+     - 616 (+7.5%), 573, 573
+   * - FFT butterflies
+     - 2, 19, 8 x 13, 19, 0, 5
+     - 149
+     - 149
+     - 149, 149, 149
+   * - 2-D DCT
+     - 2, 106, 22 x 14 twice, 31, 0, 5
+     - 760
+     - 760
+     - 822 (+8.2%), 761 (+0.1%), 760
 
 Cover points
 ------------
@@ -1065,8 +1116,8 @@ Measured targets
      - measured by
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
-     - ``make perf`` (table in ``build/perf/kernels.txt``)
-     - met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - ``make perf`` (table in ``build/perf/kernels.txt``), and in ``make test`` the worst MAC, ALU and shifter fault of each kernel (``kernel_target_fir16`` ...)
+     - met after engine repair with a MAC on every unit: FIR with 16 taps worst +14.5%, FIR with 32 taps +7.5%, FFT no added cycle, DCT +8.2%, FALLBACK_UNMARKED zero in every case (engine runs of ``make perf`` on revision c91c324, delay-only not repeated on this mix). The four ``kernel_target`` runs pass in ``make test`` (Kernel target above)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
      - 6,701 cycles at 6 units and 6,655 at 8 units, with one multiplier fault and a bus latency of 5 cycles

@@ -359,7 +359,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``kernel_perf`` (``kernel_fir_mac_fault``)
      - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair
      - DR-11, DR-20, R2-4
-     - outside ``make test``. With a MAC on every unit, after engine repair: met for FIR with 16 taps (worst +14.5%, MAC of units 0 to 3), FIR with 32 taps (worst +7.5%, the same MACs), FFT (no fault adds a cycle) and DCT (worst +8.2%, MAC of units 0 to 3). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle. These are the engine runs of ``make perf`` (``make build/perf/KERNEL-engine.result``) on revision c91c324. The delay-only runs were not repeated on this mix
+     - outside ``make test``. met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft``, ``kernel_target_dct``
      - each kernel in one boot after engine repair, cores 0 to 2 with the MAC, ALU and shifter fault of ``dv/tests/kernel_target_runs.txt`` and core 3 fault-free: at most 15% over the fault-free count of the schedule, core 3 exactly at that count, FALLBACK_UNMARKED zero and results as the fault-free model's (Kernel target below)
      - DR-11
@@ -547,7 +547,7 @@ The fault-free count is computed in the test from the kernel's schedule by the c
 * waits, the interlock waits of the schedule by the latencies of :doc:`isa`
 * halt, the HALT bundle's issue cycle and the cycles until the last operation leaves EX3 (four when the bundle before the HALT holds an operation)
 
-Hold cycles are not a term. The kernels have no bank conflict and no sub-word store, and the fault-free core must show no hold. The figures below come from the runs of ``make test-kernel_target_KERNEL-default`` on revision c91c324.
+Hold cycles are not a term. The kernels have no bank conflict and no sub-word store, and the fault-free core must show no hold. The figures below come from ``make test-kernel_target_KERNEL-default``, for the FIRs on their schedules of revision 2fbfa78 and for the FFT and DCT on revision c91c324, whose FFT and DCT schedules are those of 2fbfa78.
 
 .. list-table::
    :header-rows: 1
@@ -558,15 +558,15 @@ Hold cycles are not a term. The kernels have no bank conflict and no sub-word st
      - core 3
      - MAC, ALU and shifter fault (cores 0, 1, 2)
    * - FIR, 16 taps
-     - 2, 49, 16 x 13, 33, 0, 5
-     - 297
-     - 297
-     - 340 (+14.5%), 297, 297
+     - 2, 33, 64 x 3, 49, 0, 5
+     - 281
+     - 281
+     - 281, 281, 281
    * - FIR, 32 taps
-     - 2, 85, 32 x 13, 65, 0, 5
-     - 573
-     - 573
-     - 616 (+7.5%), 573, 573
+     - 2, 73, 32 x 14, 33, 0, 5
+     - 561
+     - 561
+     - 561, 561, 561
    * - FFT butterflies
      - 2, 19, 8 x 13, 19, 0, 5
      - 149
@@ -1117,7 +1117,7 @@ Measured targets
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
      - ``make perf`` (table in ``build/perf/kernels.txt``), and in ``make test`` the worst MAC, ALU and shifter fault of each kernel (``kernel_target_fir16`` ...)
-     - met after engine repair with a MAC on every unit: FIR with 16 taps worst +14.5%, FIR with 32 taps +7.5%, FFT no added cycle, DCT +8.2%, FALLBACK_UNMARKED zero in every case (engine runs of ``make perf`` on revision c91c324, delay-only not repeated on this mix). The four ``kernel_target`` runs pass in ``make test`` (Kernel target above)
+     - met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
      - 6,701 cycles at 6 units and 6,655 at 8 units, with one multiplier fault and a bus latency of 5 cycles

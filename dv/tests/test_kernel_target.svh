@@ -1,5 +1,6 @@
   // one boot with engine repair per kernel: the faults of the run list (+KERNEL_TARGET_LIST) on
   // cores 0, 1, ... in list order, the next core fault-free
+
   // the entry bundle issues in the third counted cycle
   localparam int SCHEDULE_ENTRY_CYCLES = 2;
   // the core reports halted in the fifth cycle after the last operation issues, or in the cycle

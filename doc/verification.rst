@@ -356,14 +356,14 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the kernels of ``dv/tests/cases`` on every core, fault-free: outputs equal to the model and to the kernel arithmetic computed in the testbench, no interlock or hold cycle, and the same CYCLES on every core
      - DR-11
      - passes at default (the kernels are scheduled for six units)
-   * - ``kernel_perf`` (``kernel_fir_mac_fault``)
-     - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair
-     - DR-11, DR-20, R2-4
-     - outside ``make test``. met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft``, ``kernel_target_dct``
      - each kernel in one boot after engine repair, cores 0 to 2 with the MAC, ALU and shifter fault of ``dv/tests/kernel_target_runs.txt`` and core 3 fault-free: at most 15% over the fault-free count of the schedule, core 3 exactly at that count, FALLBACK_UNMARKED zero and results as the fault-free model's (Kernel target below)
      - DR-11
      - pass at default
+   * - ``kernel_perf`` (``kernel_fir_mac_fault``)
+     - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair
+     - DR-11, DR-20, R2-4
+     - outside ``make test``. met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - ``boot_single_multiplier``
      - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped with core 0's task. Hosts, REMAP, TASK_STATE, COORD and DEFECT as the model plans them, results as the fault-free model's
      - DR-8
@@ -534,7 +534,7 @@ Runs outside the test list cover the other findings. ``make synth-core`` synthes
 Kernel target
 ~~~~~~~~~~~~~
 
-The kernel target is checked in ``make test`` by one run per kernel at the default build: ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft`` and ``kernel_target_dct``. Each run boots once with REPAIR_CFG.REBIND set and the router in reroute-and-split mode. The host writes the fault maps before boot, and the fault plant holds bit 4 of the faulty operator's result at one. Cores 0, 1 and 2 each carry one faulty operator with a healthy twin in the core (a MAC, an ALU and a shifter, in that order), and core 3 runs with an empty map. The faults are listed in ``dv/tests/kernel_target_runs.txt`` as kernel, unit and operator. Each is the worst fault of its operator class in ``make perf`` after engine repair (most cycles, the lowest unit on a tie), and the list is chosen again when a schedule changes.
+The kernel target is checked in ``make test`` by one run per kernel at the default build: ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft`` and ``kernel_target_dct``. Each run boots once with REPAIR_CFG.REBIND set and the router in reroute-and-split mode. The host writes the fault maps before boot, and the fault plant holds bit 4 of the faulty operator's result at one (of a MAC, both its product and its accumulate result). Cores 0, 1 and 2 each carry one faulty operator with a healthy twin in the core (a MAC, an ALU and a shifter, in that order), and core 3 runs with an empty map. The faults are listed in ``dv/tests/kernel_target_runs.txt`` as kernel, unit and operator. Each is the worst fault of its operator class in ``make perf`` after engine repair (most cycles, the lowest unit on a tie), and the list is chosen again when a schedule changes.
 
 A run passes when the data TCMs, registers, external memory and AXI writes equal the fault-free model's and the kernel outputs equal the arithmetic computed in the testbench, FALLBACK_UNMARKED is zero on every core, and CYCLES of every faulty core is at most 15% above the fault-free count. CYCLES of core 3 must equal the fault-free count exactly, with INTERLOCK, HOLD_BANK, HOLD_MERGE, REROUTES and FALLBACK_CYCLES at zero.
 
@@ -547,7 +547,7 @@ The fault-free count is computed in the test from the kernel's schedule by the c
 * waits, the interlock waits of the schedule by the latencies of :doc:`isa`
 * halt, the HALT bundle's issue cycle and the cycles until the last operation leaves EX3 (four when the bundle before the HALT holds an operation)
 
-Hold cycles are not a term. The kernels have no bank conflict and no sub-word store, and the fault-free core must show no hold. The figures below come from ``make test-kernel_target_KERNEL-default``, for the FIRs on their schedules of revision 2fbfa78 and for the FFT and DCT on revision c91c324, whose FFT and DCT schedules are those of 2fbfa78.
+Hold cycles are not a term. The kernels have no bank conflict and no sub-word store, and the fault-free core must show no hold. A program with a branch, or a loop body that its set-up does not name, fails the run, because the rule as written covers straight-line code with counted loops only. The figures below come from ``make test-kernel_target_KERNEL-default`` on the kernel schedules of revision d710196.
 
 .. list-table::
    :header-rows: 1
@@ -576,7 +576,7 @@ Hold cycles are not a term. The kernels have no bank conflict and no sub-word st
      - 2, 106, 22 x 14 twice, 31, 0, 5
      - 760
      - 760
-     - 822 (+8.2%), 761 (+0.1%), 760
+     - 822 (+8.2%), 760, 760
 
 Cover points
 ------------
@@ -1116,7 +1116,7 @@ Measured targets
      - measured by
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
-     - ``make perf`` (table in ``build/perf/kernels.txt``), and in ``make test`` the worst MAC, ALU and shifter fault of each kernel (``kernel_target_fir16`` ...)
+     - ``make perf`` (table in ``build/perf/kernels.txt``)
      - met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units

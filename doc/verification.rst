@@ -366,6 +366,10 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the kernels of ``dv/tests/cases`` on every core, fault-free: outputs equal to the model and to the kernel arithmetic computed in the testbench, no interlock or hold cycle, and the same CYCLES on every core
      - DR-11
      - passes at default (the kernels are scheduled for six units)
+   * - ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft``, ``kernel_target_dct``
+     - each kernel in one boot after engine repair, cores 0 to 2 with the MAC, ALU and shifter fault of ``dv/tests/kernel_target_runs.txt`` and core 3 fault-free: at most 15% over the fault-free count of the schedule, core 3 exactly at that count, FALLBACK_UNMARKED zero and results as the fault-free model's (Kernel target below)
+     - DR-11
+     - pass at default
    * - ``kernel_perf`` (``kernel_fir_mac_fault``)
      - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair. ENGINE_MARKED of each case must equal the count of bundles that the testbench's own walk of the engine rules leaves unfixed, and those bundles are listed with their phase, operations and faults in ``build/perf/split_bundles.txt``
      - DR-11, DR-20, R2-4
@@ -536,6 +540,53 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - the 14 runs pass at default
 
 Runs outside the test list cover the other findings. ``make synth-core`` synthesizes and times one core at the default build and covers the timing side of DR-1 and DR-3. The timing side of DR-2 needs the router. ``make perf`` runs the kernel performance table for every single operator fault after engine repair and with the delay-only fallback, with FALLBACK_UNMARKED equal to zero on the kernels (DR-11, DR-20). ``make diagnosis`` measures the stuck-at localization with kyupy on the synthesized unit netlists (DR-12), and ``make pnr`` lays out one core whole and the cluster at the minimal build (DR-22).
+
+Kernel target
+~~~~~~~~~~~~~
+
+The kernel target is checked in ``make test`` by one run per kernel at the default build: ``kernel_target_fir16``, ``kernel_target_fir32``, ``kernel_target_fft`` and ``kernel_target_dct``. Each run boots once with REPAIR_CFG.REBIND set and the router in reroute-and-split mode. The host writes the fault maps before boot, and the fault plant holds bit 4 of the faulty operator's result at one (of a MAC, both its product and its accumulate result). Cores 0, 1 and 2 each carry one faulty operator with a healthy twin in the core (a MAC, an ALU and a shifter, in that order), and core 3 runs with an empty map. The faults are listed in ``dv/tests/kernel_target_runs.txt`` as kernel, unit and operator. Each is the worst fault of its operator class in ``make perf`` after engine repair (most cycles, the lowest unit on a tie), and the list is chosen again when a schedule changes.
+
+A run passes when the data TCMs, registers, external memory and AXI writes equal the fault-free model's and the kernel outputs equal the arithmetic computed in the testbench, FALLBACK_UNMARKED is zero on every core, and CYCLES of every faulty core is at most 15% above the fault-free count. CYCLES of core 3 must equal the fault-free count exactly, with INTERLOCK, HOLD_BANK, HOLD_MERGE, REROUTES and FALLBACK_CYCLES at zero.
+
+The fault-free count is computed in the test from the kernel's schedule by the cycle-count rule of :doc:`pipeline`, and is never taken from a run. It is the sum of these terms:
+
+* entry, 2 cycles, because the entry bundle issues in the third counted cycle
+* setup, the straight-line bundles before the last loop body (set-up code and prologues, and for the DCT also the row pass's epilogue)
+* loops, the body bundles of each loop times its trips, because a loop-back costs no cycle
+* drain, the bundles between the last loop body and the HALT
+* waits, the interlock waits of the schedule by the latencies of :doc:`isa`
+* halt, the HALT bundle's issue cycle and the cycles until the last operation leaves EX3 (four when the bundle before the HALT holds an operation)
+
+Hold cycles are not a term. The kernels have no bank conflict and no sub-word store, and the fault-free core must show no hold. A program with a branch, or a loop body that its set-up does not name, fails the run, because the rule as written covers straight-line code with counted loops only. The figures below come from ``make test-kernel_target_KERNEL-default`` on the kernel schedules of revision d710196.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - entry, setup, loops, drain, waits, halt
+     - fault-free count
+     - core 3
+     - MAC, ALU and shifter fault (cores 0, 1, 2)
+   * - FIR, 16 taps
+     - 2, 33, 64 x 3, 49, 0, 5
+     - 281
+     - 281
+     - 281, 281, 281
+   * - FIR, 32 taps
+     - 2, 73, 32 x 14, 33, 0, 5
+     - 561
+     - 561
+     - 561, 561, 561
+   * - FFT butterflies
+     - 2, 19, 8 x 13, 19, 0, 5
+     - 149
+     - 149
+     - 149, 149, 149
+   * - 2-D DCT
+     - 2, 106, 22 x 14 twice, 31, 0, 5
+     - 760
+     - 760
+     - 822 (+8.2%), 760, 760
 
 Cover points
 ------------

@@ -33,7 +33,7 @@ Address generation, store data encoding and CALL's link value pass no operator, 
 Fault map
 ---------
 
-Each core's fault map is stored in the core's repair block in the register block, which feeds it to the core's router and self-test unit as static vectors. It is read and written through that block, at ``0x1000 + 0x100*k`` for core *k* (:doc:`interface`). A bit set to 1 marks the element faulty. The layout does not depend on NUM_UNITS: bits of units at or above NUM_UNITS, and operator bits of operators that the unit does not have in its mix, read as zero and ignore writes.
+Each core's fault map is stored in the core's repair block in the register block, which feeds it to the core's router and self-test unit as static vectors. It is read and written through that block, at ``0x1000 + 0x100*n`` for core *n* (:doc:`interface`). A bit set to 1 marks the element faulty. The layout does not depend on NUM_UNITS: bits of units at or above NUM_UNITS, and operator bits of operators that the unit does not have in its mix, read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -56,7 +56,7 @@ At the default build the map holds 18 operator bits, 12 mux bits and 144 path bi
 Fault-plant nets
 ----------------
 
-The testbench's fault plant forces stuck values onto the nets below, inside ``dut.g_core[k].u_core.u_exec`` for core *k*. A stuck-at fault is a force of chosen bits of one net to constants. The product has no fault-injection switch.
+The testbench's fault plant forces stuck values onto the nets below, inside ``dut.g_core[n].u_core.u_exec`` for core *n*. A stuck-at fault is a force of chosen bits of one net to constants. The product has no fault-injection switch.
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +88,7 @@ A compare's flag is bit 0 of ``alu_result``, so an ALU fault that reaches bit 0 
 Further testbench nets
 ----------------------
 
-The checkers read these nets, and a few tests force them, besides the observation points of :doc:`verification`.
+The checkers read these nets of core *n*, and a few tests force them, besides the observation points of :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -96,30 +96,30 @@ The checkers read these nets, and a few tests force them, besides the observatio
    * - net
      - width
      - meaning
-   * - ``dut.g_core[k].u_core.u_exec.g_unit[u].u_unit.alu_valid``
+   * - ``dut.g_core[n].u_core.u_exec.g_unit[u].u_unit.alu_valid``
      - 1
      - an operation uses unit *u*'s ALU in this cycle (EX1)
-   * - ``dut.g_core[k].u_core.u_exec.g_unit[u].u_unit.shift_valid``
+   * - ``dut.g_core[n].u_core.u_exec.g_unit[u].u_unit.shift_valid``
      - 1
      - an operation uses unit *u*'s shifter in this cycle (EX1)
-   * - ``dut.g_core[k].u_core.u_exec.g_unit[u].u_unit.mac_valid``
+   * - ``dut.g_core[n].u_core.u_exec.g_unit[u].u_unit.mac_valid``
      - 1
      - an operation enters unit *u*'s MAC operator in this cycle (EX1)
-   * - ``dut.g_core[k].u_core.u_exec.g_unit[u].operand_a_used``, ``operand_b_used``
+   * - ``dut.g_core[n].u_core.u_exec.g_unit[u].operand_a_used``, ``operand_b_used``
      - 1 each
      - an operation in EX1 on unit *u* takes its operand through this read-port mux
-   * - ``dut.g_core[k].u_core.u_exec.g_unit[c].g_operand[k].g_producer[p].result_selected``, ``writeback_selected``
+   * - ``dut.g_core[n].u_core.u_exec.g_unit[c].g_operand[k].g_producer[p].result_selected``, ``writeback_selected``
      - 1 each
      - an operation in EX1 on unit *c* has producer *p*'s path among the candidates of operand *k*
-   * - ``dut.g_core[k].u_core.fmap_op``, ``fmap_mux``, ``fmap_path``
+   * - ``dut.g_core[n].u_core.fmap_op``, ``fmap_mux``, ``fmap_path``
      - 3*NU, 2*NU, 4*NU*NU
      - the core's fault map as the router sees it (:doc:`microarchitecture`)
-   * - ``dut.g_core[k].u_engine.check_pass``
+   * - ``dut.g_core[n].u_engine.check_pass``
      - 1
      - the engine's known-answer check passed. Forced to 0 to make the guard decline
-   * - ``dut.g_core[k].u_engine.step_enable``
+   * - ``dut.g_core[n].u_engine.step_enable``
      - 1
      - the engine may take its next search or memory step. Forced to 0 to stall the engine
-   * - ``dut.g_core[k].u_core.u_selftest.pattern_enable``
+   * - ``dut.g_core[n].u_core.u_selftest.pattern_enable``
      - 1
      - the self-test unit may apply its next pattern. Forced to 0 to keep diagnosis from completing

@@ -28,7 +28,7 @@ The router sits in ID. It sees the decoded bundle, the static capability from IF
 
 A unit is idle in a bundle when its slot holds a NOP, and unit 0 is also idle when slot 0 holds BR, LOOP, RETI or HALT.
 
-The router is built as described in ``pg_router``, which decode instantiates (its ports are listed in :doc:`microarchitecture`). The points below, where the current RTL chooses among orders the specification leaves open or is more cautious than it, are part of its behaviour:
+The router is the module ``pg_router``, which decode instantiates (its ports are listed in :doc:`microarchitecture`). The points below, where the current RTL chooses among orders the specification leaves open or is more cautious than it, are part of its behaviour:
 
 * In a later issue cycle the delayed operations that are neither stores nor accumulator writes take their units first, in slot order, and the stores and accumulator writes follow, in slot order. A store then meets a delayed load of a higher slot in the same cycle instead of waiting a cycle for it.
 * A store is rerouted only when it is the only store of its bundle, and in a later issue cycle a store takes a unit only above the units of the stores that issue before it in that cycle, or waits.
@@ -182,13 +182,13 @@ The operation of each pattern, the inputs it is applied on, and the 40-bit MISR 
      - operands ``a`` and ``b``
      - ``T ^ {8'b0, r} ^ {f, 39'b0}`` with ``T`` after the pattern, ``r`` the product (MUL, MAC, MSU, MACZ), the read-out (ACCRD) or 0 (ACCWR), ``f`` set when ACCRD saturated
 
-Top-off patterns follow the random patterns of each operator session. They come from a constant table, ``pg_selftest_topoff``, that ``make selftest-topoff`` generates (``dv/diagnosis/topoff.py``): it fault simulates the synthesized operator netlists of the synthesis recipe under the corner, walk and random patterns, fault simulates a fixed, seeded pool of 32,768 legal candidates per operator against the faults that these miss (operands at sign and carry boundaries, register shift amounts at and past the word width, values at the edge of the SSHL and SAT fields in both directions, accumulator values at the 32- and 40-bit boundaries and at the edges of the read-out range, random values), and keeps a greedy cover of the candidates. For each fault that no candidate finds, a SAT solver (pycosat) on the fault's miter under the legal encodings gives a pattern or proves that none exists. Each row gives every input of one pattern: op, fn, the condition (compares) or shift field (shifts, SAT and ACCRD), operands A and B and the immediate, and for the MAC the value that the test accumulator ``T`` loads before the pattern, so every MAC top-off pattern stands alone. The table holds 15 ALU, 30 shifter and 8 MAC patterns. The signature generator reads the same table through the same module, so the expected signatures cover exactly what the hardware applies, and its pattern listing is what ``make diagnosis`` simulates. The table only feeds the self-test's issue registers; no path from it passes ID or EX.
+Top-off patterns follow the random patterns of each operator session. They come from a constant table, ``pg_selftest_topoff``, that ``make selftest-topoff`` generates (``dv/diagnosis/topoff.py``): it fault simulates the synthesized operator netlists of the synthesis recipe under the corner, walk and random patterns, fault simulates a fixed, seeded pool of 32,768 legal candidates per operator against the faults that these miss (operands at sign and carry boundaries, register shift amounts at and past the word width, values at the edge of the SSHL and SAT fields in both directions, accumulator values at the 32- and 40-bit boundaries and at the edges of the read-out range, random values), and keeps a greedy cover of the candidates. For each fault that no candidate finds, a SAT solver (pycosat) on the fault's miter under the legal encodings gives a pattern or proves that none exists. Each row gives every input of one pattern: op, fn, the condition (compares) or shift field (shifts, SAT and ACCRD), operands A and B and the immediate, and for the MAC the value that the test accumulator ``T`` loads before the pattern, so every MAC top-off pattern stands alone. The table holds 15 ALU, 30 shifter and 8 MAC patterns. The signature generator reads the same table through the same module, so the expected signatures cover exactly what the hardware applies, and its pattern listing is what ``make diagnosis`` simulates. The table feeds only the self-test's issue registers, and no path from it passes ID or EX.
 
 Every applied encoding is legal. The ALU is never given functions 11 to 15 or conditions 6 and 7 (MFSR is turned into an immediate move before the unit), and the shifter never gets ops 3 to 7 or functions 5 to 15.
 
 In mux and forwarding sessions each pattern carries the single value ``x`` (``y`` and ``z`` are drawn and unused). In mux session *k* the value enters as a test operand in RR and reaches operand *k* through the register-file input of the mux. In forwarding session (*p*, *q*, *k*) unit *p* produces the value, and each consumer, unit *p* included, reads it over path *q* into operand *k* one (result path) or two (write-back path) issue cycles later. The producer passes the value through an operator whose own session passed: an ALU MOV while its ALU bit is clear, else a shift left by zero while its shifter bit is clear. The sessions from a unit with neither are skipped and set no bit, so an operator fault that its own session found never fails a forwarding session. The MISR input is ``{8'b0, v}`` with ``v`` the value at the mux output.
 
-Operator sessions apply one pattern per cycle on every unit that takes part. Each unit writes its ALU, shift, MUL and ACCRD results to the register of its own index, and compares write no predicate. Forwarding sessions take two or three cycles per pattern, and the self-test up to the end of diagnosis takes 12,718 cycles at the default build with six units (SELFTEST_CYCLES, measured by ``make unit-selftest-1``), 53 of them for the top-off patterns.
+Operator sessions apply one pattern per cycle on every unit that takes part. Each unit writes its ALU, shift, MUL and ACCRD results to the register of its own index, and compares write no predicate. Forwarding sessions take two or three cycles per pattern, and the self-test up to the end of diagnosis takes 12,718 cycles at the default build with six units, 53 of them for the top-off patterns (SELFTEST_CYCLES of the fault-free case, measured by ``make unit-selftest-1`` on revision 956e0ca).
 
 Each MISR starts at zero and steps once per pattern as ``m = (m << 1) ^ (m[39] ? 0x40_0028_0001 : 0) ^ in``, keeping 40 bits (polynomial x^40 + x^38 + x^21 + x^19 + 1).
 
@@ -209,11 +209,11 @@ Every unit that takes part in a session must end with the session's expected sig
    * - FMAP_PATH_c, operand *k*, producer *p*, path *q*
      - session 5 + 4p + 2q + k, consumer *c*
 
-A faulty mux also fails the operator sessions of its unit and the path sessions into its operand that run; those from its own unit are skipped, as all its operators failed. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator that its session finds shows in that session alone, because the forwarding sessions from its unit then use another operator or are skipped, so it is localized to operator and unit: the map holds exactly that operator's bit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
+A faulty mux also fails the operator sessions of its unit and the path sessions into its operand that run. The path sessions from its own unit are skipped, because all its operators failed. Diagnosis then marks more elements than are faulty, which costs performance but never lets an operation reach a faulty element. A fault inside an operator that its session finds shows in that session alone, because the forwarding sessions from its unit then use another operator or are skipped, so it is localized to operator and unit: the map holds exactly that operator's bit. The target is 98% of the collapsed stuck-at faults in the unit operators, measured on the synthesized unit netlist.
 
-``make diagnosis`` measures the localization outside CI. It synthesizes the ALU, shifter and multiply-accumulate modules with the synthesis recipe of ``make synth-core``, ``make synth`` and the layout (``tools/synth.mk``), models every cell by its gate structure (AND-OR and OR-AND gates for the AO and OA cells, the mirror circuits of the kit's transistor netlists for the majority and full-adder cells, all checked against the Liberty functions), and collapses the stuck-at faults on every line by gate equivalence. A cell output that nothing outside the cell reads, such as the carry of a full adder that only gives a sum, is the node that the cell's own sum stage reads, so its faults join that node's. kyupy then simulates each collapsed fault under the self-test's own pattern sequence, which the signature generator lists with every input as applied, top-off patterns included, and for the ALU also under the MOVs with which each unit produces the values of its forwarding sessions. A fault counts as localized only when the map that diagnosis writes holds exactly its operator's bit of its own unit: the signature of its operator's session differs from the fault-free one, and no forwarding session fails through it. A fault that the script cannot simulate counts as missed, as do faults on gates that reach no output and on cell inputs tied to another input of the same gate; the report gives these counts and lists every missed fault by driving and reading node. The ACCRD shift and clamp and the test accumulator multiplexers sit in ``pg_unit`` outside the operator modules and are not part of the measured netlists.
+``make diagnosis`` measures the localization outside CI. It synthesizes the ALU, shifter and multiply-accumulate modules with the synthesis recipe of ``make synth-core``, ``make synth`` and the layout (``tools/synth.mk``), models every cell by its gate structure (AND-OR and OR-AND gates for the AO and OA cells, the mirror circuits of the kit's transistor netlists for the majority and full-adder cells, all checked against the Liberty functions), and collapses the stuck-at faults on every line by gate equivalence. A cell output that nothing outside the cell reads, such as the carry of a full adder that only gives a sum, is the node that the cell's own sum stage reads, so its faults join that node's. kyupy then simulates each collapsed fault under the self-test's own pattern sequence, which the signature generator lists with every input as applied, top-off patterns included, and for the ALU also under the MOVs with which each unit produces the values of its forwarding sessions. A fault counts as localized only when the map that diagnosis writes holds exactly its operator's bit of its own unit: the signature of its operator's session differs from the fault-free one, and no forwarding session fails through it. A fault that the script cannot simulate counts as missed, as do faults on gates that reach no output and on cell inputs tied to another input of the same gate. The report gives these counts and lists every missed fault by driving and reading node. The ACCRD shift and clamp and the test accumulator multiplexers sit in ``pg_unit`` outside the operator modules and are not part of the measured netlists.
 
-The last run of ``make diagnosis`` localized 14,231 of 14,283 collapsed faults (99.64%): ALU 3,705 of 3,719 (99.62%), shifter 3,094 of 3,108 (99.55%) and multiply-accumulate 7,432 of 7,456 (99.68%). The corner, walk and random patterns find 14,114 of them and the top-off patterns 117 more. No cell of these netlists has two inputs on one net, and no gate is left that reaches no output. Of the 394 ALU faults that also fail the forwarding sessions of their unit when these pass their values through the faulty ALU, none sets a path bit, as the sessions then use the unit's shifter or are skipped. The generator's SAT step proves that no legal pattern on the operator's ports finds any of the 52 faults still missed (``build/diagnosis/topoff.txt`` lists them), so the patterns localize every fault that a legal pattern can reach. 17 of them show only under illegal encodings: 5 in the ALU's function and condition decoding (functions 11 to 15, conditions 6 and 7) and 12 in the shifter's (ops 3 to 7 and functions 5 to 15, among them op bit 2 and fn bit 3 stuck at 0). The other 35 show under no input at all: 9 in the ALU, 2 in the shifter and 24 in the multiply-accumulate operator: 21 inside full adders of the multiplier array, whose inputs take only some combinations there, 1 elsewhere in the array and 2 at the top of the accumulate adder.
+On revision 28b653d, ``make diagnosis`` localized 14,231 of 14,283 collapsed faults (99.64%): ALU 3,705 of 3,719 (99.62%), shifter 3,094 of 3,108 (99.55%) and multiply-accumulate 7,432 of 7,456 (99.68%). The corner, walk and random patterns find 14,114 of them and the top-off patterns 117 more. No cell of these netlists has two inputs on one net, and no gate is left that reaches no output. Of the 394 ALU faults that also fail the forwarding sessions of their unit when these pass their values through the faulty ALU, none sets a path bit, as the sessions then use the unit's shifter or are skipped. The generator's SAT step proves that no legal pattern on the operator's ports finds any of the 52 faults still missed (``build/diagnosis/topoff.txt`` lists them), so the patterns localize every fault that a legal pattern can reach. 17 of them show only under illegal encodings: 5 in the ALU's function and condition decoding (functions 11 to 15, conditions 6 and 7) and 12 in the shifter's (ops 3 to 7 and functions 5 to 15, among them op bit 2 and fn bit 3 stuck at 0). The other 35 show under no input at all: 9 in the ALU, 2 in the shifter and 24 in the multiply-accumulate operator. Of the last, 21 sit inside full adders of the multiplier array, whose inputs take only some combinations there, 1 elsewhere in the array and 2 at the top of the accumulate adder.
 
 Diagnosis writes the fault-map words FMAP_OP, FMAP_MUX and FMAP_PATH_c (*c* below NUM_UNITS) of the core's repair block through the core's repair port, then the defect record, and raises ``diag_done`` when every write was answered OKAY. The writes stop at the first error answer, and ``diag_done`` stays clear. SELFTEST_CYCLES counts the cycles from the start to the end of the last session's comparison, before the writes.
 

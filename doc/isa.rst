@@ -337,7 +337,7 @@ A bundle is illegal when any of its slots has
 * a CTRL operation outside slot 0 or a MEM operation outside the two load-store slots,
 * an ALU, SHIFT or MAC operation in a slot whose unit does not have that operator in the core's operator mix,
 * a LOOP or LOOPR with an end offset below 3, or
-* a destination that another operation of the bundle also writes (general registers, including CALL's ``rd`` and load destinations; predicates; accumulators).
+* a destination that another operation of the bundle also writes, whether a general register (CALL's ``rd`` and load destinations included), a predicate or an accumulator.
 
 The check uses the slot position as fetched. Faults and the fault map never make a bundle illegal.
 

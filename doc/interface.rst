@@ -67,7 +67,7 @@ Every initiator (a core's load-store unit, a core's repair port, the host window
    * - range
      - target
    * - ``0x0000_0000`` .. ``0x0000_FFFF``
-     - the issuing core's own data TCM (core initiators only; others get DECERR)
+     - the issuing core's own data TCM, for core initiators only (the others get DECERR)
    * - ``0x1000_0000 + k * 0x10_0000``, 64 KB
      - data TCM of core *k*
    * - ``0x1800_0000 + t * 0x10_0000``, 64 KB

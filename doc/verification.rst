@@ -790,7 +790,7 @@ The router's properties are proved on ``pg_router`` alone at two, three and four
 
 Without the rule that two stores have the same capability, ``exchange`` fails at every size: with the first store capable only on the second load-store unit and the second store on both, the later issue cycle places each on the lowest-numbered capable free unit and exchanges them. Decode cannot present such a bundle, because a store needs both read-port muxes of its unit whatever its slot.
 
-The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_full`` to ``capability_u8_full``). All nine pass.
+The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_default`` to ``capability_u8_full``). At two units the default mix is the full one, so the second run there takes a single shifter and multiplier on unit 0. All nine pass.
 
 Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which is bound to every core's router in every top-level simulation. The router tests of ``dv/tests/review_tests.txt`` and ``random1`` and ``random2`` at the default build, ``random1`` at the four builds and ``random2`` at the maximal build ran with it without a failure.
 

@@ -4,7 +4,7 @@
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 FORMAL_UNITS := 2 3 4
 FORMAL_CHECKS := once fault order exchange accumulator bound empty modes cover
-FORMAL_CAPABILITY := u2_full u2_default u3_single u4_default u4_single u6_default u6_single u8_default u8_full
+FORMAL_CAPABILITY := u2_default u2_single u3_single u4_default u4_single u6_default u6_single u8_default u8_full
 FORMAL_ENGINE := u2 u3 u4 u2_bound u3_bound u4_bound u2_cover u3_cover u4_cover
 FORMAL_XBAR := beats order refused grant1 grant2 grant4 cover
 FORMAL_FIREWALL := lsu0 lsu1 repair0 repair1 host debug

@@ -121,8 +121,8 @@ The figures of `make synth-core`, `make synth`, `make synth-engine`, the gate-le
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
-| one core, default build, `make pnr-pg_core` | 155,801 cells, 12 macros, 56,358 um2, 48.5% | 158,157 of 158,157, 0 | +159.6 ps, +37.5 ps (0, 0) | +748.9 ps, +15.9 ps (0, 0) | every net routed, no DRC violation, no negative slack |
-| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 160,361 cells, 12 macros, 58,069 um2, 49.4% | 160,273 of 160,273, 0 | +369.7 ps, +46.7 ps (0, 0) | +1,181.2 ps, +17.0 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| one core, default build, `make pnr-pg_core` | 144,519 cells, 12 macros, 55,414 um2, 47.4% | 146,855 of 146,855, 0 | +73.6 ps, +54.7 ps (0, 0) | +763.8 ps, +12.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 120,064 cells, 12 macros, 54,552 um2, 46.2% | 120,494 of 120,494, 0 | +380.1 ps, +22.8 ps (0, 0) | +1,128.7 ps, +14.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
 The whole default cluster was placed and given its clock tree, but global routing ended with congestion, 60 minutes after the start (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, revision 5d34f6c, 4 threads on a machine shared with other jobs). It has no routed figures. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
 
@@ -139,27 +139,26 @@ The whole default cluster was placed and given its clock tree, but global routin
 |---|---|---|---|
 | synthesized default cluster (netlist of `make synth` on revision 28b653d, 724,789 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 15 s | pass | `make gate-reset` |
-| equivalence of the routed netlist of the core with its RTL (revision 1c98c32), the 12 RAM macros compared at their pins | equivalent in 268 s on 2 threads (366 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
-| equivalence of the routed netlist of the minimal cluster with its RTL (final RTL), the 12 RAM macros compared at their pins | equivalent in 112 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
+| equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 834 s on 2 threads (1,051 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
+| equivalence of the routed netlist of the minimal cluster with its RTL, the 12 RAM macros compared at their pins | equivalent in 207 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
 
 | kernel | loop body, slots used, bound | fault-free | worst after engine repair | worst delay-only | 15% target |
 |---|---|---|---|---|---|
-| FIR, 16 taps, 64 outputs | 16 bundles, 84 of 96, accumulators | 297 | 357 (+20.2%, any MAC) | 553 (+86.2%, MAC of units 0 to 3) | missed for the five MAC faults |
-| FIR, 32 taps, 64 outputs | 32 bundles, 156 of 192, accumulators | 573 | 633 (+10.5%, any MAC) | 1,085 (+89.4%, MAC of units 0 to 3) | met |
+| FIR, 16 taps, 64 outputs | 64 bundles (four passes over a ring of eight window registers), 304 of 384, accumulators | 281 | 281 (no fault adds a cycle) | 537 (+91.1%, MAC of units 0 to 3) | met |
+| FIR, 32 taps, 64 outputs | 32 bundles, 156 of 192, accumulators | 561 | 561 (no fault adds a cycle) | 1,073 (+91.3%, MAC of units 0 to 3) | met |
 | FFT, 32 radix-2 butterflies | 8 bundles, 42 of 48, load-store units | 149 | 149 (no fault adds a cycle) | 214 (+43.6%, ALU of unit 1) | met |
-| 2-D DCT, four 8x8 blocks | 22 bundles, 126 of 132, issue slots (twice) | 760 | 825 (+8.6%, ALU of unit 5) | 1,400 (+84.2%, MAC of unit 0 or 1) | met |
+| 2-D DCT, four 8x8 blocks | 22 bundles, 126 of 132, issue slots (twice) | 760 | 822 (+8.2%, MAC of units 0 to 3) | 1,400 (+84.2%, MAC of unit 0 or 1) | met |
 
-The fault-free counts are the same as with the shifter on unit 5, because no loop bound depends on where the shifters sit. The FFT issues one butterfly every four bundles for seven memory operations on the two load-store units, against a load-store bound of 3.5 that only a body of two butterflies in seven full bundles would reach. With the shifter of unit 0 or 2 faulty, the engine moves the second shift of a two-shift bundle to the shifter of unit 3, which no load blocks.
+Each FIR read-out bundle carries no memory operation, and every other bundle of both FIR loops holds at most one load-store operation, on units 4 and 5 in turn, so a faulty MAC on units 0 to 3 always has a free load-store unit to move to. The 16-tap FIR keeps its window in a ring of eight registers and loads two new words per pass. `make perf` also writes `build/perf/split_bundles.txt`, which gives each loop's slot use and lists every bundle that a single operator fault leaves split, and checks that count against ENGINE_MARKED. Only the DCT has such bundles: two per 22-bundle body, each with two read-outs, an accumulate, a multiply-subtract and two loads, which split under a MAC fault of units 0 to 3. The FFT issues one butterfly every four bundles for seven memory operations on the two load-store units, and its two full bundles have a permutation under every single fault.
 
-The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four accumulates, and four read-out bundles hold a fifth MAC-class operation (68 MAC-class operations in 16 bundles). With one MAC faulty, four healthy MAC units remain, so no permutation places a read-out bundle. The engine marks it and the router issues it in two cycles, which adds four cycles to a 16-cycle body: +25% in the loop body by this count, +20.2% measured on the whole program. The 32-tap FIR has the same four split bundles in a body twice as long.
+CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_target_fir32`, `kernel_target_fft` and `kernel_target_dct` (`make test-kernel_target_KERNEL-default`). Each boots the default cluster once with engine repair and a MAC, an ALU and a shifter fault on cores 0 to 2 (the worst faults of the sweep, listed in `dv/tests/kernel_target_runs.txt`) and an empty map on core 3. A run fails when a faulty core takes more than 15% over the fault-free count, which the test computes from the schedule (entry, set-up, loop bodies times trips, drain and halt, `doc/verification.rst`), or when the fault-free core does not take exactly that count.
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| kernel performance | after engine repair the 16-tap FIR takes 357 cycles (+20.2%, any MAC fault) against the 15% target (`make perf`, which fails on these five rows). No rebinding that keeps every bundle a permutation of its input can do better (above), and the kernel is not rewritten for a fault case |
 | CI time | the two-core run of the final tree took 86 minutes 35 seconds, under the 90-minute limit by little, while a six-core run used the other cores. The ten-minute and half-hour aims are missed (47 minutes 37 seconds on six cores). `make coverage` (about 72 minutes of CPU time, of which the heterogeneous build and its runs take about 31) and the default build's top-level runs are the largest parts |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default and maximal builds have run lists and build with `make coverage COV_CONFIGS="minimal hetero default maximal"`, but were not measured, and the heterogeneous build alone takes about 20 minutes of CPU time to build. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` still builds at Verilator's -Os with the whole plant |
 | cover points not reached | 6 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): the router's forwarding wait in delay-only mode (its test plants path faults, which the heterogeneous coverage build does not carry), an unrepairable operation in delay-only mode (no test presents one), the transfer controller's error event, a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a held-back AXI4-Lite write response (the testbench host keeps bready high). The last three belong to checkers that were bound in no top-level run before this revision |
@@ -168,5 +167,5 @@ The 16-tap FIR misses the target. Every bundle of its 16-bundle body holds four 
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
 | layout | the whole default cluster was laid out in neither of two attempts. The first was stopped in global placement after 10 minutes. The second ended with congestion in global routing after 60 minutes (table above). Its best figures are those after the clock tree, +90 ps setup and +25 ps hold, estimated from placement. The 157,841 hold buffers (15% of the instances) and the spacing of the macros beside core 2's data TCM are the likely causes, which no further run has confirmed. `make pnr` therefore lays out the cluster at the minimal build, and the whole cluster's timing is known from synthesis and placement only. |
-| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. The core's layout carries 30,024 hold buffers (26,888 inserted after the clock tree and 3,136 after global routing), and the minimal cluster's 44,804 (25,433 after the clock tree and 19,371 after global routing) |
+| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 14,951 hold buffers (9,312 inserted after the clock tree and 5,639 in the repair after global routing, 10.3% of its cells), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

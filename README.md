@@ -117,7 +117,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +215.9 ps (EX2), 724,789 cells with 96,900 registers and 48 RAM macros, area 246,542 um2, none with two inputs on one net; self-test units +1,078 ps. 22 min with 3 synthesis threads on a shared machine | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +806 ps, 18,785 cells; +640 ps, 29,168 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The figures of `make synth-core`, `make synth`, `make synth-engine`, the gate-level runs, the self-test, engine and boot cycles and `make diagnosis` were measured on revision 28b653d, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. The core's row was made on revision 1c98c32 in 14 minutes on two threads, and the cluster's on the final RTL in 10 minutes on three (`PNR_JOBS`). Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth-core`, `make synth`, `make synth-engine`, the gate-level runs, the self-test, engine and boot cycles and `make diagnosis` were measured on revision 28b653d, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. Both rows were made on revision f9d0541, whose RTL is that of the release but for the simulation models of the RAM macros, which synthesis replaces by the macros. The core took 16 minutes 36 seconds and the cluster 19 minutes 20 seconds on three threads (`PNR_JOBS`), on a machine loaded by other jobs. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|

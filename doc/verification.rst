@@ -101,7 +101,7 @@ Testbench
 
 * An AXI4 memory with configurable backpressure and latency on every channel, read data reordering and interleaving across IDs, and SLVERR or DECERR on chosen address ranges, also once only.
 * A host on AXI4-Lite.
-* A JTAG probe (``dv/tb/pg_jtag_probe.sv``). In the ``jtag_openocd`` run the probe's pins follow OpenOCD instead, through a remote_bitbang server written in C and called over DPI-C (``dv/tb/pg_remote_bitbang.c``). The server listens on 127.0.0.1 at the port of ``+JTAG_PORT`` (0, the default, takes any free port) and never waits for OpenOCD. Each write or reset command is held for half a TCK period of 10 ns, and while no command waits the simulation advances in steps of the same length, so the ``clk`` domain keeps running between commands. A read command answers ``jtag_tdo`` as it stands before the rising edge. The system reset of the protocol has no pin in the testbench and is only reported.
+* A JTAG probe (``dv/tb/pg_jtag_probe.sv``). In the ``jtag_openocd`` run the probe's pins follow OpenOCD instead, through a remote_bitbang server written in C and called over DPI-C (``dv/tb/pg_remote_bitbang.c``). The server listens on 127.0.0.1 at the port of ``+JTAG_PORT`` (0, the default, takes any free port) and never waits for OpenOCD. Each write or reset command is held for half a TCK period of 10 ns, and while no command waits the simulation advances in steps of the same length, so the ``clk`` domain keeps running between commands. A read command answers ``jtag_tdo`` as it stands before the rising edge. The system reset of the protocol has no pin in the testbench and is only reported. The server is compiled only into the builds that can run ``jtag_openocd`` (``dv/tb/tb_remote.f``), because the simulator keeps no compiled model of a build with C sources.
 * A fault plant (``dv/tb/pg_fault_plant.sv``, instance ``u_plant`` of the testbench top) that forces stuck bits onto the fault-plant nets of :doc:`fault_model`. A test names the core, the element and a mask and value of the stuck bits. Each bit is forced on its own, so the other bits of the net pass their driven value, and a MAC fault goes onto the product, the accumulate result or both. The plant covers every core and unit of the build through generate blocks and uses no switch of the design. A build that defines ``PG_PLANT_OPERATORS_ONLY`` keeps the operator forces alone and stops a run that plants a mux or path fault. Only the coverage builds of the heterogeneous, default and maximal builds define it (Coverage below). The fault tests write the same elements into the core's fault map through the host, between reset and a boot that the host starts with REPAIR_CFG cleared, so the map survives the boot and only the router repairs.
 * Bound checkers with concurrent assertions on the front end, the execution units, the load-store unit, the crossbar, the AXI4 manager, the host port, the transfer controllers, the interrupt controller and the FIFOs (``dv/checkers``). ``pg_irq_checker`` and ``pg_selftest_start_checker``, which fails when a core's self-test starts while the core is not halted, are bound in every top-level run, and so are ``pg_debug_checker``, ``pg_debug_tck_checker``, ``pg_boundary_checker``, ``pg_xfer_checker`` and ``pg_coord_checker``. The last holds the boundary rules of every core: no interrupt between the issue cycles of a split bundle, in a delay slot, with the mask set or while the core is not running, the mask set from a take until a RETI takes effect and clear after reset, one outcome per boundary, and exactly one bundle per step. These check the debug handshake on both clocks, the debug initiator's one-beat requests, the count of owed responses, that a response or register answer completes only the command that asked for it, and that register accesses, RESUME and STEP reach only a halted core.
 * The fault-use checker ``pg_fault_checker``, bound into every ``pg_core`` of the top-level build. In every cycle it compares the use nets of :doc:`fault_model` (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected`` and ``writeback_selected``) with the core's ``fmap_op``, ``fmap_mux`` and ``fmap_path``, and fails when a used element is marked. It also fails when the map changes while the core is not halted, when REROUTES, FALLBACK_CYCLES or FALLBACK_UNMARKED count while the map is empty, and when FALLBACK_UNMARKED exceeds FALLBACK_CYCLES.
@@ -143,7 +143,7 @@ The bound checker ``pg_xfer_checker`` asserts that after an abort no new request
 Configurations
 --------------
 
-CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The coverage target runs shares of the suite at the minimal and heterogeneous builds under Verilator (Coverage below). ``make test-full`` runs every run at every build.
+CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The first run of a build compiles the simulation model into ``build/tb/models`` (``DV_MODELS``), and the later runs with the same sources and options load it. ``jtag_openocd``, whose build holds C sources, compiles its own. The coverage target runs shares of the suite at the minimal and heterogeneous builds under Verilator (Coverage below). ``make test-full`` runs every run at every build.
 
 .. list-table::
    :header-rows: 1

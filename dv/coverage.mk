@@ -57,7 +57,7 @@ $(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt
 	@mkdir -p $(@D)
 	@rm -f $(@D)/times.tsv
 	$(COV_TIMED) $(@D)/times.tsv -- verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) \
-	  -f $(DV_TB_F) -f $(DV_RTL_F) $(DV_DEFINES_$*) $(COV_DEFINES_$*) -Mdir $(@D) -o sim --output-groups $(COV_GROUPS) \
+	  -f $(DV_TB_F) -f $(DV_REMOTE_F) -f $(DV_RTL_F) $(DV_DEFINES_$*) $(COV_DEFINES_$*) -Mdir $(@D) -o sim --output-groups $(COV_GROUPS) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	$(COV_TIMED) $(@D)/times.tsv -- $(MAKE) -C $(@D) -f V$(DV_TOP).mk -j$(COV_JOBS) $(COV_OPT) sim \
 	  >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }

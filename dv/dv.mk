@@ -3,6 +3,9 @@
 DV_BUILD ?= $(or $(BUILD),build)/tb
 DV_RTL_F ?= rtl/pg_cluster.f
 DV_TB_F := dv/tb/tb.f
+# The remote_bitbang server in C joins only the builds that can run jtag_openocd, because the
+# simulator keeps no compiled model of a build with C sources, and every other run loads a kept one.
+DV_REMOTE_F := dv/tb/tb_remote.f
 DV_KNOWN := dv/known_failures.txt
 DV_TOP := tb_top
 DV_TIMEOUT ?= 1800
@@ -58,7 +61,7 @@ dv_ordered = $(filter $(DV_RUNS_$(1)),$(DV_LONG_RUNS)) $(filter-out $(DV_LONG_RU
 dv_results = $(foreach config,$(filter $(DV_CONFIGS),$(DV_CONFIG_ORDER)) $(filter-out $(DV_CONFIG_ORDER),$(DV_CONFIGS)), \
   $(foreach run,$(call dv_ordered,$(config)),$(DV_BUILD)/$(1)/$(config)/$(run).result))
 
-DV_SOURCES := $(DV_TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \
+DV_SOURCES := $(DV_TB_F) $(DV_REMOTE_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c dv/tests/*.sv dv/tests/*.svh dv/model/*.sv dv/checkers/*.sv) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
 
 .PHONY: test test-verilator dv-force
@@ -79,7 +82,7 @@ DV_OPENOCD_SCRIPT := dv/tests/cases/jtag_openocd.cfg
 $(DV_BUILD)/sim/%/jtag_openocd.result: dv-force
 	@mkdir -p $(@D)
 	@if timeout $(DV_TIMEOUT) dv/tb/pg_openocd_run.sh $(basename $@).log $(DV_OPENOCD_SCRIPT) \
-	  $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),1,$(call dv_plusargs,jtag_openocd,$*)); \
+	  $(call sim_run,$(DV_TB_F) $(DV_REMOTE_F) $(DV_RTL_F),$(DV_TOP),1,$(call dv_plusargs,jtag_openocd,$*)); \
 	  then echo pass > $@; else echo fail > $@; fi
 	@echo "jtag_openocd $*: $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
 
@@ -89,8 +92,8 @@ DV_VERILATOR_JOBS ?= 4
 
 $(DV_BUILD)/verilator/%/sim: $(DV_SOURCES)
 	@mkdir -p $(@D)
-	verilator $(DV_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) -f $(DV_TB_F) -f $(DV_RTL_F) \
-	  $(DV_DEFINES_$*) -Mdir $(@D) -o sim -j $(DV_VERILATOR_JOBS) > $(@D)/build.log 2>&1 \
+	verilator $(DV_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) -f $(DV_TB_F) -f $(DV_REMOTE_F) \
+	  -f $(DV_RTL_F) $(DV_DEFINES_$*) -Mdir $(@D) -o sim -j $(DV_VERILATOR_JOBS) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
 .SECONDEXPANSION:

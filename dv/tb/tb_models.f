@@ -11,4 +11,3 @@ dv/tests/cases/pg_kernel_pkg.sv
 dv/tb/pg_axi_mem.sv
 dv/tb/pg_axil_host.sv
 dv/tb/pg_jtag_probe.sv
-dv/tb/pg_remote_bitbang.c

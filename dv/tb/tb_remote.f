@@ -1,0 +1,1 @@
+dv/tb/pg_remote_bitbang.c

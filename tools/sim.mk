@@ -7,7 +7,8 @@ SIM_COMMAND := poppy
 # With MODEL_FOLDER set, the compiled model is kept there, and a later run with the same sources, defines
 # and options loads it instead of compiling again. Plusargs and the seed are not part of the model. The
 # simulator checks the sources before it loads a kept model and writes a new one by renaming, so runs
-# may share the folder.
+# may share the folder. poppy keeps no model of a build with C sources (DPI-C), so those compile at every
+# run. At the maximal build it wrote a .slow mark beside the kept image and compiled again at every run.
 sim_run = poppy sim $(foreach list,$(1),-f $(list)) --timescale 1ns/1ps --top $(2) --seed $(3) $(4) \
   $(if $(5),--two-state=random:$(3) --two-state-module $(5)) $(if $(6),--cache $(6))
 SIM_BUILD_ERROR_PATTERN := ^([^ ]+:[0-9]+|poppy): error:

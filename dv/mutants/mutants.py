@@ -517,11 +517,11 @@ def prove(row, workdir, top, parameters, cut, options, timeout):
 def run_test(workdir, test, timeout, pattern):
     """Outcome of one test in a mutated copy."""
     # the per-run limit of make is kept above the row's own limit, so that a time-out is always seen
-    # here and never taken for a failing run; the runs of one copy share its compiled models
+    # here and never taken for a failing run. A copy runs one test, so it keeps no compiled model.
     build = workdir / "build"
     for result in build.rglob("*.result"):
         result.unlink()
-    command = ["make", "-s", "BUILD=build", f"DV_MODELS={build / 'models'}", f"DV_TIMEOUT={timeout + 300}", test]
+    command = ["make", "-s", "BUILD=build", "DV_MODELS=", f"DV_TIMEOUT={timeout + 300}", test]
     returncode = limited(command, workdir, workdir / "mutant.log", timeout, build)
     if returncode is None:
         return f"time-out after {timeout} s, not a kill"

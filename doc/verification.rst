@@ -143,7 +143,7 @@ The bound checker ``pg_xfer_checker`` asserts that after an abort no new request
 Configurations
 --------------
 
-CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The first run of a build compiles the simulation model into ``build/tb/models`` (``DV_MODELS``), and the later runs with the same sources and options load it. ``jtag_openocd``, whose build holds C sources, compiles its own. The coverage target runs shares of the suite at the minimal and heterogeneous builds under Verilator (Coverage below). ``make test-full`` runs every run at every build.
+CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The first run of a build compiles the simulation model into ``build/tb/models`` (``DV_MODELS``), and the later runs with the same sources and options load it. ``jtag_openocd``, whose build holds C sources, and every run at the maximal build compile their own. The coverage target runs shares of the suite at the minimal and heterogeneous builds under Verilator (Coverage below). ``make test-full`` runs every run at every build.
 
 .. list-table::
    :header-rows: 1

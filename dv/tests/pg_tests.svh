@@ -49,6 +49,7 @@
   `include "test_reset_domains.svh"
   `include "test_change_review.svh"
   `include "test_review_gaps.svh"
+  `include "test_mix_review.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -159,6 +160,9 @@
   `PG_TEST(dr7_fourth_issue)
   `PG_TEST(r2_6_failed_master)
   `PG_TEST(dr6_engine_store_pair)
+  `PG_TEST(kr7_readout)
+  `PG_TEST(kr7_accrd_load)
+  `PG_TEST(kr6_full_bundle)
 `endif
 
   task automatic run_test(string name);

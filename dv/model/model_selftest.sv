@@ -253,7 +253,7 @@ module model_selftest;
     check_reg(0, 43, 32'hFFFF_FFC1);
   endfunction
 
-  // multiply-accumulate, on units 0 to 4 of the default mix
+  // multiply-accumulate, on every unit of the default mix
   function automatic void test_mac();
     fresh(1, 6, 64, '0);
     put(0, 0, enc_movi(1, -1));

@@ -33,7 +33,7 @@ module engine_unit_tb;
         default: begin
           mix[3*u+`PG_OPS_SHIFT] = u == 0 || ((u == 2 || u == 3) && u < NUM_UNITS - 2) ||
               (u == NUM_UNITS - 1 && NUM_UNITS < 5);
-          mix[3*u+`PG_OPS_MAC]   = u != NUM_UNITS - 1;
+          mix[3*u+`PG_OPS_MAC]   = 1'b1;
         end
       endcase
     end

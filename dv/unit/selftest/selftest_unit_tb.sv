@@ -7,7 +7,7 @@ module selftest_unit_tb #(
     parameter int NumUnits = 6,
     // zero selects the default mix: an ALU everywhere, shifters on unit 0 and on units 2 and 3
     // where they are not load-store units (the last unit too below five units), multiply-accumulate
-    // on all but the last
+    // on every unit
     parameter logic [23:0] Mix = '0
 );
 
@@ -25,7 +25,7 @@ module selftest_unit_tb #(
       ops[3*u]   = 1'b1;
       ops[3*u+1] = (u == 0) || (((u == 2) || (u == 3)) && (u < NumUnits - 2)) ||
           ((u == NumUnits - 1) && (NumUnits < 5));
-      ops[3*u+2] = u != NumUnits - 1;
+      ops[3*u+2] = 1'b1;
     end
     return ops;
   endfunction

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second review worked six further cases through the revised plan. Every finding of these two rounds (DR and R2) was fixed in the plan before RTL was written. Once the RTL was complete, a router change proposed for the kernel target was reviewed in the same way and withdrawn (KR-1 to KR-5). KR-6 records the shifter placement that KR-4 traced the FFT miss to, which the default mix then changed. The transfer abort, the repair port's host rights, the MFSR of CYCLE in a split bundle, the TCK limit and the per-domain resets were added to the specification after the RTL was complete, and a third round worked concrete cases through them (CR-1 to CR-5). Cases of that round that showed no fault have no row. The CR rows were found on the specification, the testbench and the model, without reading the RTL. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second review worked six further cases through the revised plan. Every finding of these two rounds (DR and R2) was fixed in the plan before RTL was written. Once the RTL was complete, a router change proposed for the kernel target was reviewed in the same way and withdrawn (KR-1 to KR-5). The default mix that followed, with a multiply-accumulate operator on every unit, was reviewed before the release by working the kernels' schedules by hand (KR-6 and KR-7). That round found no correctness fault, and KR-7 records the cases it checked that hold. The transfer abort, the repair port's host rights, the MFSR of CYCLE in a split bundle, the TCK limit and the per-domain resets were added to the specification after the RTL was complete, and a third round worked concrete cases through them (CR-1 to CR-5). Cases of that round that showed no fault have no row. The CR rows were found on the specification, the testbench and the model, without reading the RTL. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -115,7 +115,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,701 and 6,655 cycles) and ``make boot-repair-cycles`` at eight cores (40,381 cycles in the last ``test-boot_one_fault_each-maximal``), passing
+     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles) and ``make boot-repair-cycles`` at eight cores (40,381 cycles in the last ``test-boot_one_fault_each-maximal``), passing
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor
@@ -167,20 +167,25 @@ The architecture was reviewed before design work by reviewers who had only the r
      - None in the design, because the change was withdrawn (KR-4). The split must keep the rule that a hold freezes ID with the operations still pending.
      - ``make formal``: the router proofs leave ``advance`` free, so a hold between issue cycles is among the proved cases (each operation issues once, at two to four units). ``kr3_split_hold`` at default sweeps a bank-conflict hold across the issue cycles of a split in both modes, checks that the sweep reaches a hold inside the split, and compares results, CYCLES and HOLD_BANK with the model and the cycle-count rule, passing
    * - KR-4
-     - The change saves no cycle for the kernels that miss. A delayed multiply that co-issues with the next bundle delivers its product a cycle late to a consumer scheduled at exact latency, and in a FIR every bundle accumulates into all four accumulators, so a delayed accumulate always has a dependent in the next bundle. The FFT misses for another reason (KR-6).
+     - The change saves no cycle for the kernels that miss. A delayed multiply that co-issues with the next bundle delivers its product a cycle late to a consumer scheduled at exact latency, and in a FIR every bundle accumulates into all four accumulators, so a delayed accumulate always has a dependent in the next bundle. The FFT misses for another reason. With shifters on units 0, 2 and 5 and the shifter of unit 0 (or 2) faulty, it takes 180 cycles against 149 (+20.8%). Two bundles of its body hold two shifts, the only other shifter is on load-store unit 5, and the multi-cycle rule keeps unit 5 from writing a register in the cycle after its load, which the bundle before always holds.
      - serious
-     - The change was withdrawn. The FFT is repaired by moving the shifter (KR-6).
-     - ``make perf``, FFT under every shifter fault (KR-6), met
+     - The change was withdrawn. The default mix puts its shifters on units 0, 2 and 3, so no shifter sits on a load-store unit where the build has room elsewhere.
+     - ``make perf``: the FFT takes its fault-free 149 cycles under every single operator fault after engine repair, met
    * - KR-5
      - The 16-tap FIR cannot meet 15% by any per-bundle repair. Every bundle of its 16-bundle body holds four accumulates, and four read-out bundles hold a fifth MAC-class operation. With one MAC faulty, four healthy MAC units remain, so no read-out bundle has room for its fifth operation and each costs a cycle (+25% in the loop body).
      - serious
      - None possible without rewriting the kernel, which the kernel target does not allow. The kernel stays in the kernel table and in the known issues with this count.
      - ``make perf``: FIR with 16 taps at +20.2% for every MAC fault, missed
    * - KR-6
-     - With shifters on units 0, 2 and 5, the FFT with the shifter of unit 0 (or 2) faulty takes 180 cycles against 149 (+20.8%). Two bundles of its body hold two shifts, the only other shifter is on load-store unit 5, and the multi-cycle rule keeps unit 5 from writing a register in the cycle after its load, which the bundle before always holds.
-     - serious
-     - The default mix puts its shifters on units 0, 2 and 3, so no shifter sits on a load-store unit where the build has room elsewhere.
-     - ``make perf``: the FFT takes its fault-free 149 cycles under every single operator fault after engine repair, met
+     - With a MAC on every unit, full bundles remain, so not every bundle has a permutation under a MAC fault. The 16-tap FIR has 14 memory operations and 2 pointer updates per pass, which must use units 4 and 5. With its four read-out bundles kept free of memory operations, at least two other bundles hold four MACs and two memory operations, and with the MAC of unit 0 to 3 faulty they split, at about +12.5% in the loop body and +10% on the program. The 32-tap FIR keeps three full read-out bundles (four MACs, an ACCRD and a load), and phase 1 of the DCT (two ACCRDs, a MACZ, an MSU and two loads) has no free slot either.
+     - minor
+     - None in the design. The plan asks for few full bundles and a report of them, not for none. The engine marks such a bundle and leaves it unchanged, and the router issues it in two cycles. The hand-scheduled kernels keep full bundles few, and ``make perf`` reports for every fault case how many bundles the engine marked. The 32-tap FIR could spread its memory operations one per bundle, and a window kept in a register ring would bring the 16-tap FIR under twelve memory operations per pass.
+     - ``kr6_full_bundle`` at default, passing: two full bundles of four MACs and two memory operations (a store and a load of one word, then two stores to one word) under the MAC fault of each of units 0 to 3, with the router alone in both modes and after engine repair with either mode. The engine marks both bundles and leaves them unchanged (ENGINE_MARKED 2), the router issues each in two cycles (FALLBACK_CYCLES 2, FALLBACK_UNMARKED 0 after engine repair), and registers, accumulators, memory and CYCLES follow the model and the cycle-count rule. ``make perf`` (every single operator fault with a twin within 15% in all four kernels, fault-free counts unchanged) has not been run on the six-MAC mix
+   * - KR-7
+     - Checked, and holding. A FIR read-out bundle of four MACs, an ACCRD and a NOP has a permutation under every single MAC fault, also with the MAC of unit 4 faulty after a load on unit 5 in the bundle before. The ACCRD then goes to unit 0 and the MACZ of unit 0 to unit 5. An ACCRD on unit 5 writes its register before a load of the next bundle on unit 5 does, so the two writes do not meet on unit 5's write port. The FFT keeps 149 cycles under every fault, and the self-test's MAC session runs on all units at once, so the self-test time does not change.
+     - none
+     - None needed.
+     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passes with a MAC on every unit, and each of its self-tests takes the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). The FFT figure of ``make perf`` has not been measured on the six-MAC mix
    * - CR-1
      - Task 1's local load fails and master core 0 loads it into the spare. Its read of the second data burst is accepted and its data held back 20,000 cycles with WATCHDOG_LIMIT at 3,000. The master keeps its role until the data returns. The progress rule counts a request that waits at the AXI4 manager under backpressure, DR-9 says that AXI waits count as progress, and neither says whether waiting for the data of an accepted read is such a wait.
      - serious

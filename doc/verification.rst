@@ -129,7 +129,7 @@ The forwarding check models a fault-free core that runs the rewritten bundles in
 
 The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, shifts after a bundle with two loads in the alternating mix with the shifter of unit 1 faulty, so that the only free shifter is on a load-store unit (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
 
-With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,701 cycles at 6 units (``make unit-engine6-1``) and 6,655 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000.
+With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,672 cycles at 6 units (``make unit-engine6-1``) and 6,608 cycles at 8 units (``make unit-engine8-1``), against the limit of 16,000, with a MAC on every unit of the default mix.
 
 Transfer controller and coordinator testbenches
 -----------------------------------------------
@@ -332,6 +332,18 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - a rebinding boot in which the store data of one load-store unit comes over a faulty result path and the other unit stores to the same word in the same bundle (lower store on core 0, upper on core 1): memory as the model's, and the router's one wait counted on a marked bundle (FALLBACK_UNMARKED zero)
      - DR-6
      - passes at default
+   * - ``kr7_readout``
+     - the read-out bundle of accumulator 0 (MACZ on unit 0, accumulates on units 1 to 3, ACCRD on the lower load-store unit, NOP on the upper) under one MAC fault per core: units 0 to 3 and both load-store units after a load on the upper load-store unit in the bundle before, and unit 1 and the lower load-store unit with no load. Four boots, the router alone in reroute-and-split and in delay-only mode, and engine repair (REPAIR_CFG.REBIND) with the router in either mode. REROUTES, FALLBACK_CYCLES, FALLBACK_UNMARKED and ENGINE_MARKED from the router rules, CYCLES by the cycle-count rule, and after engine repair the bundle and its mark read back through the host window against the move that the search order gives (the ACCRD to unit 0 and the MACZ to the upper load-store unit after the load). Results against the model
+     - KR-7
+     - passes at default and maximal
+   * - ``kr7_accrd_load``
+     - an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault (core 0), with the ACCRD moved there from the lower unit by its faulty MAC (core 1), with the load moved there by a faulty operand-A mux of the lower unit (core 2), and with the accumulate of unit 0 moved to the lower unit beside them (core 3), in the four settings of ``kr7_readout`` and with the same checks
+     - KR-7
+     - passes at default and maximal
+   * - ``kr6_full_bundle``
+     - two full bundles of four MACs and two memory operations, the first with a store and a load of one word, the second with two stores to one word, under the MAC fault of unit *k* on core *k* (units 0 to 3), in the four settings of ``kr7_readout``. The engine marks both bundles and leaves them unchanged, the router issues each in two cycles, the load returns the old word and the upper store is the last, and counters, CYCLES, registers, accumulators and memory are checked as in ``kr7_readout``
+     - KR-6
+     - passes at default. Needs six units, where these operations fill a bundle
    * - ``selftest_operator``, ``selftest_mux_path``, ``selftest_clean`` (``selftest_diagnosis``)
      - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot, with the top-off patterns applied: diagnosis sets exactly the bits of :doc:`repair` (a faulty operator only its own bit, as the forwarding sessions from its unit then pass their values through its shifter or are skipped; a faulty mux the operators of its unit and the paths into its operand from the other units), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
      -
@@ -1069,7 +1081,7 @@ Measured targets
      - met for FIR with 32 taps (worst +10.5%), FFT (no fault adds a cycle) and DCT (worst +8.6%). Missed for FIR with 16 taps (+20.2% for each MAC fault). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
-     - 6,701 cycles at 6 units and 6,655 at 8 units, with one multiplier fault and a bus latency of 5 cycles
+     - 6,672 cycles at 6 units and 6,608 at 8 units, with one multiplier fault and a bus latency of 5 cycles
    * - zero added cycles with an empty fault map
      - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written

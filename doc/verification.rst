@@ -342,6 +342,18 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - a rebinding boot in which the store data of one load-store unit comes over a faulty result path and the other unit stores to the same word in the same bundle (lower store on core 0, upper on core 1): memory as the model's, and the router's one wait counted on a marked bundle (FALLBACK_UNMARKED zero)
      - DR-6
      - passes at default
+   * - ``kr7_readout``
+     - the read-out bundle of accumulator 0 (MACZ on unit 0, accumulates on units 1 to 3, ACCRD on the lower load-store unit, NOP on the upper) under one MAC fault per core: units 0 to 3 and both load-store units after a load on the upper load-store unit in the bundle before, and unit 1 and the lower load-store unit with no load. Four boots, the router alone in reroute-and-split and in delay-only mode, and engine repair (REPAIR_CFG.REBIND) with the router in either mode. REROUTES, FALLBACK_CYCLES, FALLBACK_UNMARKED and ENGINE_MARKED from the router rules, CYCLES by the cycle-count rule, and after engine repair the bundle and its mark read back through the host window against the move that the search order gives (the ACCRD to unit 0 and the MACZ to the upper load-store unit after the load). Results against the model
+     - KR-7
+     - passes at default and maximal
+   * - ``kr7_accrd_load``
+     - an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault (core 0), with the ACCRD moved there from the lower unit by its faulty MAC (core 1), with the load moved there by a faulty operand-A mux of the lower unit (core 2), and with the accumulate of unit 0 moved to the lower unit beside them (core 3), in the four settings of ``kr7_readout`` and with the same checks
+     - KR-7
+     - passes at default and maximal
+   * - ``kr6_full_bundle``
+     - two full bundles of four MACs and two memory operations, the first with a store and a load of one word, the second with two stores to one word, under the MAC fault of unit *k* on core *k* (units 0 to 3), in the four settings of ``kr7_readout``. The engine marks both bundles and leaves them unchanged, the router issues each in two cycles, the load returns the old word and the upper store is the last, and counters, CYCLES, registers, accumulators and memory are checked as in ``kr7_readout``
+     - KR-6
+     - passes at default. Needs six units, where these operations fill a bundle
    * - ``selftest_operator``, ``selftest_mux_path``, ``selftest_clean`` (``selftest_diagnosis``)
      - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot, with the top-off patterns applied: diagnosis sets exactly the bits of :doc:`repair` (a faulty operator only its own bit, as the forwarding sessions from its unit then pass their values through its shifter or are skipped; a faulty mux the operators of its unit and the paths into its operand from the other units), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
      -

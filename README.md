@@ -49,7 +49,7 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - Interrupt controller with 32 sources (the `irq_in` lines and nine cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core. A core takes an interrupt at a bundle boundary outside delay slots and never between the issue cycles of a split bundle, with EPC, CAUSE, a mask until RETI and a vector per source.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a debug access register: halt, resume and single step of each core, four bundle-address breakpoints per core, register access of a halted core, and cluster memory access as a crossbar initiator, all across a four-phase handshake to the core clock, with TCK up to a quarter of the clk rate (`doc/interface.rst`).
 
-Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix). The register header for software is `include/pg_regs.h`.
+Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix, an ALU and a multiply-accumulate operator on every unit and shifters on units 0, 2 and 3, `doc/overview.rst`). The register header for software is `include/pg_regs.h`.
 
 ## Layout
 
@@ -137,7 +137,7 @@ The whole default cluster was placed and given its clock tree, but global routin
 
 | check | result | target | make target |
 |---|---|---|---|
-| synthesized default cluster (netlist of `make synth` on revision 28b653d, 724,789 cells) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
+| synthesized default cluster (netlist of `make synth` on revision 28b653d, 724,789 cells, run on revision d01c77f with the RAM macro models that answer unknown controls with unknown data) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 15 s | pass | `make gate-reset` |
 | equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 834 s on 2 threads (1,051 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster with its RTL, the 12 RAM macros compared at their pins | equivalent in 207 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
@@ -160,8 +160,8 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | item | reason |
 |---|---|
 | CI time | the two-core run of the final tree took 86 minutes 35 seconds, under the 90-minute limit by little, while a six-core run used the other cores. The ten-minute and half-hour aims are missed (47 minutes 37 seconds on six cores). `make coverage` (about 72 minutes of CPU time, of which the heterogeneous build and its runs take about 31) and the default build's top-level runs are the largest parts |
-| coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default and maximal builds have run lists and build with `make coverage COV_CONFIGS="minimal hetero default maximal"`, but were not measured, and the heterogeneous build alone takes about 20 minutes of CPU time to build. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` still builds at Verilator's -Os with the whole plant |
-| cover points not reached | 6 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): the router's forwarding wait in delay-only mode (its test plants path faults, which the heterogeneous coverage build does not carry), an unrepairable operation in delay-only mode (no test presents one), the transfer controller's error event, a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a held-back AXI4-Lite write response (the testbench host keeps bready high). The last three belong to checkers that were bound in no top-level run before this revision |
+| coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default and maximal builds have run lists and build with `make coverage COV_CONFIGS="minimal hetero default maximal"`, but were not measured, and the heterogeneous build alone takes about 20 minutes of CPU time to build. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
+| cover points not reached | 6 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): the router's forwarding wait in delay-only mode (its test plants path faults, which the heterogeneous coverage build does not carry), an unrepairable operation in delay-only mode (no test presents one), the transfer controller's error event, a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a held-back AXI4-Lite write response (the testbench host keeps bready high). The last three belong to checkers that were bound in no top-level run before revision 4b70650 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |

@@ -29,7 +29,7 @@ Invariants
      - runs in every top-level run
    * - Each engine output bundle is a permutation of its input, with every operation present once on a unit that can execute it
      - the engine testbench, which reads the image before and after each engine run: equal multisets of slots, every operation on a unit that can execute it, marked and illegal bundles unchanged, no two stores exchanged
-     - passes at 2, 3, 4, 6, 7 and 8 units, see ``unit-engine2-1`` to ``unit-engine8-1`` below
+     - passes at 2 to 8 units, see ``unit-engine2-1`` to ``unit-engine8-1`` below
 
 Scoreboard
 ----------
@@ -129,7 +129,7 @@ The forwarding check models a fault-free core that runs the rewritten bundles in
 
 The directed cases are a rotation with no NOP slot (unit 0's shifter faulty and every slot full), a rotation that has to avoid a faulty result path into unit 0 (4 units and more), the two stores of DR-6, a store exchanged with a load, bundles with every multiplier faulty, the third bundle of a loop body under a faulty write-back path from a load-store unit, shifts after a bundle with two loads in the alternating mix with the shifter of unit 1 faulty, so that the only free shifter is on a load-store unit (5 units and more), a bus error answer, a reset in mid-run followed by a new run, and the known-answer check. The directed rotations and the store exchange must match the search order of :doc:`repair` exactly. A 1024-bundle image with one multiplier fault, a bus latency of 5 cycles and no backpressure must take under 16,000 cycles at 6 and 8 units, and is reported at the other unit counts. Each run also checks ``done``, ``busy``, one ``progress`` pulse per bundle, one mark write per bundle in bundle order, ``marked`` and ``cycles``, and the first random run pulses ``start`` again while the engine is busy. The testbench runs in the simulator only. Its Verilator build did not finish within 15 minutes and was stopped. The seven runs are part of ``make unit``, and ``make unit-engine`` runs them alone and prints the times and mark rates. A failing unit run listed as ``unit-RUN`` in ``dv/known_failures.txt`` is reported and does not fail ``make unit``.
 
-With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. The 1024-bundle image takes 6,672 cycles at 6 units (``make unit-engine6-1``) and 6,608 cycles at 8 units (``make unit-engine8-1``) with the default mix of a multiply-accumulate on every unit, against the limit of 16,000.
+With the engine as built, seed 1, every bundle that needed repair under a single fault and was marked has no legal permutation by the exhaustive search, and under several faults the engine marks no bundle for which the search finds one. On revision 28b653d the 1024-bundle image takes 6,672 cycles at 6 units (``make unit-engine6-1``) and 6,608 cycles at 8 units (``make unit-engine8-1``) with the default mix of a multiply-accumulate on every unit, against the limit of 16,000.
 
 Transfer controller and coordinator testbenches
 -----------------------------------------------
@@ -174,16 +174,16 @@ CI runs the top-level suite at four builds across the tested range. In the simul
      - 32
      - ``36'o3757_3353_3757``: cores 0 and 2 with shifters on units 0, 2 and 3, core 1 with a single multiplier on unit 1
 
-The macro build is the minimal build with ``PG_ASAP7_MACROS`` defined, so that the RAM wrapper's macro branch and the simulation models of the ASAP7 macros run in simulation (:doc:`memory`, RAM macros). The data TCM backdoor of the top-level and load-store unit testbenches follows the define into the arrays of the macro models through the same wrapper hierarchy, so every test runs at the macro build unchanged. In CI it runs ``smoke``, ``isa_mem``, ``bank``, ``ecc`` and ``ptcm_span`` (``make test-RUN-macro``), and the load-store unit testbench runs on the macro models as ``unit-lsu_macro-1``. ``make lint`` lints the macro build as well, and ``make elab`` reads only the four builds without the define. The other runs of the minimal build are not in CI at the macro build. All 59 of them passed there once, in 444 s of wall time with ``make -j2`` on a shared machine.
+The macro build is the minimal build with ``PG_ASAP7_MACROS`` defined, so that the RAM wrapper's macro branch and the simulation models of the ASAP7 macros run in simulation (:doc:`memory`, RAM macros). The data TCM backdoor of the top-level and load-store unit testbenches follows the define into the arrays of the macro models through the same wrapper hierarchy, so every test runs at the macro build unchanged. In CI it runs ``smoke``, ``isa_mem``, ``bank``, ``ecc`` and ``ptcm_span`` (``make test-RUN-macro``), and the load-store unit testbench runs on the macro models as ``unit-lsu_macro-1``. ``make lint`` lints the macro build as well, and ``make elab`` reads only the four builds without the define. The other runs of the minimal build are not in CI at the macro build. All 59 of them passed there once, before revision 879d039, in 444 s of wall time with ``make -j2`` on a shared machine.
 
 Faults of the wrapper made by hand, each applied to a copy of the tree, were run against ``unit-lsu_macro-1`` and against ``smoke``, ``isa_mem``, ``bank`` and ``ecc`` at the macro build. A data TCM read select held at zero and a data TCM macro address without its top bit were caught by all five, and a swapped program TCM chip enable by the four top-level runs. A program TCM read select held at zero survived all five, because their programs stay below bundle 256. Of 58 runs of the minimal build at the macro build (all but ``jtag_openocd``) only ``isa_alu``, ``isa_shift``, ``isa_illegal``, ``reset`` and ``core_debug`` caught it. ``ptcm_span`` was added for this reason, and it catches that fault and a select that drops bundle bit 9.
 
-In the last measurements, on eight cores under a load of 45 to 60, the six added runs took 37 s of wall time together, with ``make -j2`` on their result files (31 s of CPU time). Run alone, ``make unit-lsu_macro-1`` took 0.8 s, and ``make test-RUN-macro`` took 7.7 s for ``smoke``, 4.6 s for ``isa_mem``, 6.0 s for ``bank``, 4.3 s for ``ecc`` and 10.8 s for ``ptcm_span``, each with its own compile of the testbench. The same runs without the macros (``make unit-lsu-1``, ``make test-RUN-minimal``) took 0.8 s, 8.9 s, 6.3 s, 4.1 s and 5.3 s.
+In the last measurements, before revision 879d039, on eight cores under a load of 45 to 60, the six added runs took 37 s of wall time together, with ``make -j2`` on their result files (31 s of CPU time). Run alone, ``make unit-lsu_macro-1`` took 0.8 s, and ``make test-RUN-macro`` took 7.7 s for ``smoke``, 4.6 s for ``isa_mem``, 6.0 s for ``bank``, 4.3 s for ``ecc`` and 10.8 s for ``ptcm_span``, each with its own compile of the testbench. The same runs without the macros (``make unit-lsu-1``, ``make test-RUN-minimal``) took 0.8 s, 8.9 s, 6.3 s, 4.1 s and 5.3 s.
 
 Tests
 -----
 
-A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero (or macro for the runs of the macro build), and a unit run as ``make unit-NAME-SEED``. The unit runs are secded-1, lsu-1 to lsu-3, lsu_macro-1 (the load-store unit on the macro models), exec-1, exec-2, xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
+A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero (or macro for the runs of the macro build), and a unit run as ``make unit-NAME-SEED``. The 30 unit runs are secded-1, lsu-1 to lsu-3, lsu_macro-1 (the load-store unit on the macro models), exec-1, exec-2, capture-1 (the capture network of a split bundle), selftest-1, selftest2-1 and selftest8-1 (the self-test unit at six, two and eight units), selftestmix-1 (four units, unit 3 with a shifter and a multiplier but no ALU), xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), irq-1, irq1-1 and irq8-1 (the interrupt controller at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
 
 The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 
@@ -363,9 +363,9 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      -
      - passes
    * - ``boot_one_fault_each``
-     - every core with one operator fault that has a twin, 900-bundle random images, boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
+     - every core with one operator fault that has a twin, random images of 900 bundles after the register set-up (929 bundles in all at the default build), boot by the strap with the reset values of REPAIR_CFG: BOOT_CYCLES at most 200,000, diagnosis and defect record, results as the fault-free model's. ``make boot-repair-cycles`` prints the default and the eight-core figure
      -
-     - passes at default (BOOT_CYCLES 31,959) and maximal (40,247)
+     - passes at default (BOOT_CYCLES 31,959 on revisions 28b653d and 25ee389) and maximal (40,247 on revision 28b653d)
    * - ``dr19_defect_record``
      - data images that end exactly at 0xFF00 leave the defect record's MARKER intact, and an image that crosses 0xFF00 marks its task unassigned with STATUS.DONE and STATUS.ERROR set
      - DR-19
@@ -385,7 +385,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``kernel_perf`` (``kernel_fir_mac_fault``)
      - run by ``make perf``: each kernel with every single operator fault that has a twin, after engine repair and with the delay-only router, results as the fault-free model's, at most 15% added cycles and FALLBACK_UNMARKED zero after engine repair. ENGINE_MARKED of each case must equal the count of bundles that the testbench's own walk of the engine rules leaves unfixed, and those bundles are listed with their phase, operations and faults in ``build/perf/split_bundles.txt``
      - DR-11, DR-20, R2-4
-     - outside ``make test``. met for every kernel: no fault adds a cycle to either FIR or the FFT, and the DCT's worst is +8.2% (MAC of units 0 to 3, two split bundles in each 22-bundle body). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - outside ``make test``. Met for every kernel on revision 956e0ca: no fault adds a cycle to either FIR or the FFT, and the DCT's worst is +8.2% (MAC of units 0 to 3, two split bundles in each 22-bundle body). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - ``boot_single_multiplier``
      - fault in core 1's only multiplier, task moved to a spare core and, in a second run, swapped with core 0's task. Hosts, REMAP, TASK_STATE, COORD and DEFECT as the model plans them, results as the fault-free model's
      - DR-8
@@ -638,9 +638,9 @@ Line points are statement blocks and case items, and branch points are both arms
 
 The C++ of the top-level testbench is large, because Verilator inlines each task of the testbench top at every call (the test dispatch alone is a 12 MB function at the minimal build). The target therefore compiles it at ``-O0`` in eight groups with two jobs (``COV_OPT``, ``COV_GROUPS``, ``COV_JOBS``), in a make step after the verilation, so that the memory that Verilator holds is freed first, and it builds one top-level testbench at a time, in the order of ``COV_CONFIGS``. The unit testbenches are built beside them.
 
-``dv/coverage/exclusions.tsv`` holds 14 entries (31 points): the constant functions ``default_ops`` of ``pg_cluster`` and ``path_mask`` of ``pg_repair_regs``, which run only at elaboration, the default arms of eleven state cases whose state register takes only listed states, and the default arm of the signature table, whose session number stops at the last session. No cover point is listed as unreachable.
+``dv/coverage/exclusions.tsv`` holds 14 entries, which matched 31 points on revision b393582: the constant functions ``default_ops`` of ``pg_cluster`` and ``path_mask`` of ``pg_repair_regs``, which run only at elaboration, the default arms of eleven state cases whose state register takes only listed states, and the default arm of the signature table, whose session number stops at the last session. No cover point is listed as unreachable.
 
-CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit runs. The fault plant sets the cost of the larger builds. It forces every bit of every operator output, read-port mux and forwarding path of every unit with statements of its own (712 bits per unit at the heterogeneous build, 968 at the default build and 1,224 at the maximal build, each with two force statements and a release). Verilator converts these statements within a second and then runs for many minutes at flat memory before it goes on. The wait lies between the force conversion and the end of the DFG passes that follow it, and turning those passes off (``-fno-dfg``) does not shorten it. At the heterogeneous build, verilated with the coverage options one change at a time on the loaded machine:
+CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit runs. The fault plant sets the cost of the larger builds. It forces every bit of every operator output, read-port mux and forwarding path of every unit with statements of its own (712 bits per unit at the heterogeneous build, 968 at the default build and 1,224 at the maximal build, each with two force statements and a release). Verilator converts these statements within a second and then runs for many minutes at flat memory before it goes on. The wait lies between the force conversion and the end of the DFG passes that follow it, and turning those passes off (``-fno-dfg``) does not shorten it. At the heterogeneous build, verilated with the coverage options one change at a time on the loaded machine before revision 7360192:
 
 .. list-table::
    :header-rows: 1
@@ -672,7 +672,7 @@ CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit 
 
 The coverage builds of the heterogeneous, default and maximal builds therefore define ``PG_PLANT_OPERATORS_ONLY`` (``COV_DEFINES_<build>``), and their runs plant operator faults only. The simulator runs keep the whole plant. The minimal build (912 forced bits) keeps it under Verilator as well. ``make coverage COV_CONFIGS="minimal hetero default maximal"`` runs all four builds.
 
-Build times of ``make -j2 coverage`` were measured on the shared 8-core machine at a load of 20 to 30.
+Build times of ``make -j2 coverage`` were measured on revision b393582, on the shared 8-core machine at a load of 20 to 30.
 
 .. list-table::
    :header-rows: 1
@@ -702,7 +702,7 @@ Build times of ``make -j2 coverage`` were measured on the shared 8-core machine 
      - 15 to 363 s each
      - 0.6 GB
 
-The runs of ``make coverage``, CPU time of each:
+The runs of ``make coverage`` on revision b393582, CPU time of each:
 
 .. list-table::
    :header-rows: 1
@@ -716,7 +716,7 @@ The runs of ``make coverage``, CPU time of each:
    * - units: ``coord-1`` 0.4, ``irq-1`` 21, ``xbar-2`` 22, ``xbar-6`` 24, ``engine6-1`` 8, ``lsu-1`` 0.6, ``exec-1`` 1, ``capture-1`` 0.3, ``selftest-1`` 12, ``xfer-1`` 0.2 s
      - 90 s
 
-``/usr/bin/time make -j2 coverage`` from a clean coverage folder took 4,342 s of CPU time (72 minutes) and 65 minutes wall, with the coordinator's unit build (50 s) done before it. The heterogeneous build and its runs take 1,845 s of it. Every run passed.
+On revision b393582, ``/usr/bin/time make -j2 coverage`` from a clean coverage folder took 4,342 s of CPU time (72 minutes) and 65 minutes wall, with the coordinator's unit build (50 s) done before it. The heterogeneous build and its runs take 1,845 s of it. Every run passed.
 
 .. list-table::
    :header-rows: 1
@@ -740,7 +740,7 @@ The runs of ``make coverage``, CPU time of each:
      - not measured
      - not measured
 
-Of the 114 cover points, 110 are reached. The other four are listed in ``dv/known_failures.txt``, so the target reports them and does not fail:
+Of the 114 cover points of revision b393582, 110 are reached. The other four are listed in ``dv/known_failures.txt``, so the target reports them and does not fail:
 
 * ``c_path_wait_delay_only`` of ``pg_cover_router``: ``router_forwarding_fault`` needs four units and plants path faults, which the minimal build (two units) cannot run and the heterogeneous coverage build does not carry,
 * ``c_unrepairable_delay_only`` of ``pg_cover_router``: ``router_unrepairable`` runs in reroute-and-split mode only, and no test presents an unrepairable operation in delay-only mode,
@@ -879,7 +879,7 @@ The progress bounds are proved on each side alone, on its own clock, by ``pg_deb
 Proof runs
 ~~~~~~~~~~
 
-The last ``make -j2 formal`` took 12 minutes 29 seconds of wall-clock time and 9 minutes 45 seconds of CPU time (user and system) on the shared 8-core machine at a load of 30 to 60, where the wall-clock times of single runs were two to five times their CPU times. The times below are the wall-clock times of that run. PDR proofs hold in every reachable state and are unbounded. Bounded runs hold for every trace up to the depth given, counted in clock cycles from reset (formal steps for the debug crossing). Cover runs pass when every cover is reached within the depth.
+The last timed ``make -j2 formal``, run before revision 1039955, took 12 minutes 29 seconds of wall-clock time and 9 minutes 45 seconds of CPU time (user and system) on the shared 8-core machine at a load of 30 to 60, where the wall-clock times of single runs were two to five times their CPU times. The times below are the wall-clock times of that run. PDR proofs hold in every reachable state and are unbounded. Bounded runs hold for every trace up to the depth given, counted in clock cycles from reset (formal steps for the debug crossing). Cover runs pass when every cover is reached within the depth.
 
 .. list-table::
    :header-rows: 1
@@ -975,7 +975,7 @@ The last ``make -j2 formal`` took 12 minutes 29 seconds of wall-clock time and 9
      - 80
      - see below
 
-In that run ``xbar_cover`` was set to a depth of 8 and missed the followed response, which an earlier run had reached in step 8, so its depth is now 9. ``debug_cover`` then held a cover that needed more than 80 steps (a status read followed by the return of the TCK side to free) and was stopped by hand. That cover became a plain status read, and the run on its own that followed passed, with the three covers reached in steps 71, 79 and 79, in 848 s (395 s of CPU time). Because that is two thirds of the CPU time of all the other runs together, ``debug_cover`` is not part of ``make formal`` and runs alone as ``make formal-debug_cover``, so the non-vacuity of ``debug_once`` is not checked in CI. ``xbar_cover`` at depth 9 passed on its own in 215 s (131 s of CPU time).
+In that run ``xbar_cover`` was set to a depth of 8 and missed the followed response, which an earlier run had reached in step 8, so its depth is now 9. ``debug_cover`` then held a cover that needed more than 80 steps (a status read followed by the return of the TCK side to free) and was stopped by hand. That cover became a plain status read, and the run on its own that followed passed, with the three covers reached in steps 71, 79 and 79, in 848 s (395 s of CPU time). Because that is two thirds of the CPU time of all the other runs together, ``debug_cover`` is not part of ``make formal`` and runs alone as ``make formal-debug_cover``, so the non-vacuity of ``debug_once`` is not checked in CI. ``xbar_cover`` at depth 9 passed on its own in 215 s (131 s of CPU time). Both runs alone were made before revision 1b9ca7f.
 
 Mutants
 -------
@@ -992,9 +992,9 @@ Rows listed in ``dv/mutants/proofs.tsv`` are checked by a sequential equivalence
 
 A proof's cost is mostly in turning the miter into an and-inverter graph, and it grows with wide indexed part-selects (the 16,384-bit read-out of the repair blocks, the 2,048-bit task table), so the modules cut out are chosen to keep every proof well under the limit. Cutting a module keeps its inputs as compared outputs, so a signal path from the mutated line is still observed. A parameter is not a port, though, so where the mutation acts on a parameter at least one module that reads it stays in the proof. For M83, which changes the first assignment of the function that builds the cluster's ``OPS``, that module is ``pg_regs``, whose capability words read ``OPS``. In runs by hand, which are not part of CI, a line change that does alter behaviour was found not equivalent under the settings of each row whose settings last changed: M83 with the ALU bit of every unit cleared in ``OPS``, M03 with ``access_valid_reg`` never loaded, and M23 with the two arms of the fetch length swapped. Cutting more can also give a difference that only the free outputs of a cut module make possible. M03 with ``pg_host`` and ``pg_firewall`` cut out as well found one, and is equivalent with both kept, so both stay in its proof.
 
-In the last runs of ``make -j2 mutants-proofs-stale`` and ``make -j2 mutants-proofs`` on eight cores under a load of about 30, every proof took from 29 s to 186 s of wall time (M27 the longest), and the note of each row gives its own wall and CPU time. ``make -j2 mutants-ci`` with every key current took 7 min 6 s of wall time and 826 s of CPU time from an empty build folder, with the catching tests on the tree without a mutant, and ``make -j1 mutants-ci`` took 10 min 18 s and 797 s.
+The note of each proof row gives the wall and CPU time of its last proof, from 29 s (M24) to 176 s (M27) of wall time, with ``make -j2`` on eight cores under a load of about 30. M03, M27, M72, M82 and M83 were proved again on revision 2353b8c with ``make mutants-proofs-stale``, M77 on revision d0993ed, and the other six before revision 593b83c. Before revision 593b83c, ``make -j2 mutants-ci`` with every key current took 7 min 6 s of wall time and 826 s of CPU time from an empty build folder, with the catching tests on the tree without a mutant, and before revision 1b0992e ``make -j1 mutants-ci`` took 10 min 18 s and 797 s.
 
-Outcomes by unit after the last run of ``make mutants-ci``, in which every recorded proof was taken over under its key, with M76 and M77 run alone since (``make mutants-pick ROWS=M76``, ``make mutants-proofs ROWS=M77``):
+Outcomes by unit after the last run of ``make mutants-ci``, in the whole CI run that the README reports (the tree of revision 6befae4), in which every recorded proof was taken over under its key. Since then M76 was killed in a run of its row alone (``make mutants-pick ROWS=M76``), and M03, M27, M72, M77, M82 and M83 were proved equivalent again under their new keys. No run of the killed rows since the default mix changed (revision 150b490) is recorded. On revision 25ee389 every recorded key matches (``make mutants-stale``):
 
 .. list-table::
    :header-rows: 1
@@ -1024,14 +1024,14 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
      - 0
    * - interconnect
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - 0
      - 0
    * - boot
-     - 16
-     - 12
+     - 18
+     - 14
      - 3
      - 1
      - 0
@@ -1042,8 +1042,8 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
      - 0
    * - selftest
-     - 1
-     - 0
+     - 3
+     - 2
      - 1
      - 0
      - 0
@@ -1054,9 +1054,9 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
      - 0
    * - repair
+     - 5
+     - 4
      - 1
-     - 1
-     - 0
      - 0
      - 0
    * - interrupts
@@ -1114,15 +1114,15 @@ Outcomes by unit after the last run of ``make mutants-ci``, in which every recor
      - 0
      - 0
    * - top levels
-     - 2
-     - 0
+     - 3
+     - 1
      - 2
      - 0
      - 0
    * - all
-     - 68
-     - 55
-     - 11
+     - 78
+     - 64
+     - 12
      - 2
      - 0
 
@@ -1139,19 +1139,19 @@ Measured targets
      - result
    * - kernels (DCT, FIR, FFT butterfly) at most 15% more cycles than fault-free after engine repair, any single faulty operator with a working twin, delay-only reported beside
      - ``make perf`` (table in ``build/perf/kernels.txt``)
-     - met for every kernel: no fault adds a cycle to either FIR or the FFT, and the DCT's worst is +8.2% (MAC of units 0 to 3, two split bundles in each 22-bundle body). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
+     - met for every kernel on revision 956e0ca: no fault adds a cycle to either FIR or the FFT, and the DCT's worst is +8.2% (MAC of units 0 to 3, two split bundles in each 22-bundle body). FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle (README table)
    * - a 1024-bundle image rebound in under 16,000 cycles at the default build
      - ``make unit-engine6-1``, and ``make unit-engine8-1`` at 8 units
-     - 6,672 cycles at 6 units and 6,608 at 8 units, with one multiplier fault and a bus latency of 5 cycles
+     - 6,672 cycles at 6 units and 6,608 at 8 units on revision 28b653d, with one multiplier fault and a bus latency of 5 cycles
    * - zero added cycles with an empty fault map
      - ``router_empty_map`` in ``make test``, the router counters read at the end of every run, and the assertions of ``pg_fault_checker``
      - met at the four builds: REROUTES and FALLBACK_CYCLES stay zero, and CYCLES is BUNDLES, interlocks and holds plus the same constant on every core, with and without an empty map written
    * - 98% of collapsed stuck-at faults in the unit operators localized to operator and unit
      - ``make diagnosis``
-     - met: 14,231 of 14,283 collapsed faults (99.64%) in the synthesized ALU (99.62%), shifter (99.55%) and MAC (99.68%), each counted only when the map holds exactly its operator's bit. The 52 missed are proved by SAT to show under no legal encoding
+     - met on revision 28b653d: 14,231 of 14,283 collapsed faults (99.64%) in the synthesized ALU (99.62%), shifter (99.55%) and MAC (99.68%), each counted only when the map holds exactly its operator's bit. The 52 missed are proved by SAT to show under no legal encoding
    * - full boot repair of four cores with one fault each within 200,000 cycles of reset release
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
-     - met: 31,959 cycles at default (four cores, one operator fault each, 929-bundle images) and 40,247 at maximal (eight cores), with the top-off patterns in every core's self-test
+     - met on revision 28b653d: 31,959 cycles at default (four cores, one operator fault each, images of 929 bundles, 900 of them random) and 40,247 at maximal (eight cores), with the top-off patterns in every core's self-test
    * - 90% line and branch coverage
      - ``make coverage`` (minimal build and unit runs)
-     - met for the merged figures of the last CI run: lines 96.7% (1,177 of 1,217), branches 95.5% (1,579 of 1,654), 31 points excluded. 103 of 114 cover points are reached and the other 11 are listed in ``dv/known_failures.txt``. The default, heterogeneous and maximal builds have not been measured
+     - met for the merged figures of the CI run before revision a6bae84: lines 96.7% (1,177 of 1,217), branches 95.5% (1,579 of 1,654), 31 points excluded. 103 of 114 cover points are reached and the other 11 are listed in ``dv/known_failures.txt``. The default, heterogeneous and maximal builds have not been measured

@@ -65,12 +65,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A FIR loop that keeps every MAC busy splits every bundle after one MAC fault, and no rebinding can do better than +50%.
      - serious
      - The default mix has spare MAC units beyond what the kernels keep busy, and kernels are reported with the resource that bounds them (see R2-4).
-     - ``make perf`` (kernel table of the README): every kernel within 15% for every fault, the DCT's worst at +8.2%, met
+     - ``make perf`` on revision 956e0ca (kernel table of the README): every kernel within 15% for every fault, the DCT's worst at +8.2%, met
    * - DR-12
      - MISRs on the register write port miss the accumulate result and the saturation logic, and random operands take millions of cycles to saturate an accumulator.
      - serious
      - The MISR compresses every operator output, and test mode preloads accumulators and applies corner and walk patterns with every ALU and shifter operand form.
-     - ``make diagnosis`` (kyupy localization on the synthesized operators): 99.64% (14,231 of 14,283 collapsed faults) with the top-off patterns and the synthesis recipe that keeps tied-input cells out of mapping, against the 98% target. The 52 missed faults show under no legal encoding. Unit runs ``selftest-1``, ``selftest2-1``, ``selftest8-1`` and ``selftestmix-1`` check diagnosis with stuck values on operator, mux and path nets
+     - ``make diagnosis`` (kyupy localization on the synthesized operators) on revision 28b653d: 99.64% (14,231 of 14,283 collapsed faults) with the top-off patterns and the synthesis recipe that keeps tied-input cells out of mapping, against the 98% target. The 52 missed faults show under no legal encoding. Unit runs ``selftest-1``, ``selftest2-1``, ``selftest8-1`` and ``selftestmix-1`` check diagnosis with stuck values on operator, mux and path nets
    * - DR-13
      - Two byte stores to one word in one bundle lose a byte, and a load right after a byte store reads the old byte.
      - serious
@@ -110,17 +110,17 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The engine judges forwarding by bundle distance and approves placements that the router must then stall.
      - minor
      - The engine models the interlocks.
-     - ``make perf``: FALLBACK_UNMARKED is zero in every kernel and fault case after engine repair
+     - ``make perf`` on revision 956e0ca: FALLBACK_UNMARKED is zero in every kernel and fault case after engine repair
    * - DR-21
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles) and ``make boot-repair-cycles`` at eight cores (40,247 cycles in the last ``test-boot_one_fault_each-maximal``), passing
+     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles on revision 28b653d) and ``make boot-repair-cycles`` at eight cores (40,247 cycles in ``test-boot_one_fault_each-maximal`` on revision 28b653d), passing
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor
      - Layout runs unit by unit or at reduced sizes, as the README states.
-     - ``make pnr``: one core whole at the default build (155,801 cells after layout) and the cluster at the minimal build, each with every net routed, no DRC violation and no negative slack at the slow and fast corners. The whole default cluster was laid out in neither of two attempts: the first was stopped in global placement after 10 minutes, and the second ended with congestion in global routing after 60 minutes, with +90 ps setup and +25 ps hold estimated from placement after the clock tree
+     - ``make pnr`` on revision f9d0541, with every net routed, no DRC violation and no negative slack at the slow (WC) and fast (BC) corners: one core whole at the default build (``make pnr-pg_core``, 144,519 cells after layout, WC setup +73.6 ps and hold +54.7 ps, BC setup +763.8 ps and hold +12.2 ps, 14,951 hold buffers) and the cluster at the minimal build (``make pnr-pg_cluster``, 120,064 cells, WC +380.1 ps and +22.8 ps, BC +1,128.7 ps and +14.6 ps, 4,035 hold buffers). Both routed netlists are equivalent to their RTL (``make pnr-equiv``). The status of the whole default cluster is given in the README
    * - R2-1
      - A byte store's merge reads word W, a store of the next bundle or an external write then writes W, and the merge's write-back restores the stale word. Two sub-word stores of one bundle to W each merge into the old word, so one is lost.
      - serious
@@ -139,8 +139,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R2-4
      - With MAC on units 1 to 4, a FIR loop that issues four accumulates per bundle has no twin for a faulty MAC, so every bundle splits.
      - serious
-     - A fifth MAC on unit 0 in the default mix. Four accumulators allow at most four accumulates per bundle, so a twin is always free of accumulates. It can take the faulted operation when its slot holds no memory or control operation.
-     - ``r2_default_mix``, passing at the four builds, for the default mix and a bundle of four accumulates. The faulty-MAC case runs in ``make perf``: with a MAC on every unit and read-out bundles free of memory operations, no MAC fault adds a cycle to either FIR
+     - The default mix first gained a fifth MAC, on unit 0, and later a MAC on every unit (KR-5). Four accumulators allow at most four accumulates per bundle, so a twin is always free of accumulates. It can take the faulted operation when its slot holds no memory or control operation.
+     - ``r2_default_mix``, passing at the four builds on revision 25ee389: UNIT_OPS of every core follows the default-mix rule (an ALU and a MAC on every unit) or the heterogeneous build's own mix, and a bundle of four accumulates and two loads runs against the model. The faulty-MAC case runs in ``make perf`` on revision 956e0ca, met: no single operator fault adds a cycle to either FIR (281 and 561 cycles, read-out bundles free of memory operations) or the FFT (149), and the DCT's worst, a MAC fault of units 0 to 3, takes 822 cycles against 760 (+8.2%). With the delay-only router the worst cases are 537, 1,073, 214 and 1,400 cycles for the 16-tap FIR, the 32-tap FIR, the FFT and the DCT
    * - R2-5
      - After reset the data TCM holds random bits, so a byte store merges into a word that decodes as uncorrectable and is dropped, or is corrected into garbage.
      - serious
@@ -170,22 +170,22 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The change saves no cycle for the kernels that miss. A delayed multiply that co-issues with the next bundle delivers its product a cycle late to a consumer scheduled at exact latency, and in a FIR every bundle accumulates into all four accumulators, so a delayed accumulate always has a dependent in the next bundle. The FFT misses for another reason. With shifters on units 0, 2 and 5 and the shifter of unit 0 (or 2) faulty, it takes 180 cycles against 149 (+20.8%). Two bundles of its body hold two shifts, the only other shifter is on load-store unit 5, and the multi-cycle rule keeps unit 5 from writing a register in the cycle after its load, which the bundle before always holds.
      - serious
      - The change was withdrawn. The default mix puts its shifters on units 0, 2 and 3, so no shifter sits on a load-store unit where the build has room elsewhere.
-     - ``make perf``: the FFT takes its fault-free 149 cycles under every single operator fault after engine repair, met
+     - ``make perf`` on revision 956e0ca: the FFT takes its fault-free 149 cycles under every single operator fault after engine repair, met
    * - KR-5
      - The 16-tap FIR cannot meet 15% by any per-bundle repair. Every bundle of its 16-bundle body holds four accumulates, and four read-out bundles hold a fifth MAC-class operation. With one MAC faulty, four healthy MAC units remain, so no read-out bundle has room for its fifth operation and each costs a cycle (+25% in the loop body).
      - serious
      - The default mix puts a MAC on every unit, and the shipped schedule keeps the read-out bundles free of memory operations. The window sits in a ring of eight registers, so that each pass loads two new words and every bundle with four accumulates holds at most one load-store operation.
-     - ``make perf``: FIR with 16 taps at 281 cycles under every single operator fault, no bundle marked, met
+     - ``make perf`` on revision 956e0ca: FIR with 16 taps at 281 cycles under every single operator fault, no bundle marked, met
    * - KR-6
      - With a MAC on every unit, full bundles remain, so not every bundle has a permutation under a MAC fault. The 16-tap FIR has 14 memory operations and 2 pointer updates per pass, which must use units 4 and 5. With its four read-out bundles kept free of memory operations, at least two other bundles hold four MACs and two memory operations, and with the MAC of unit 0 to 3 faulty they split, at about +12.5% in the loop body and +10% on the program. The 32-tap FIR keeps three full read-out bundles (four MACs, an ACCRD and a load), and phase 1 of the DCT (two ACCRDs, a MACZ, an MSU and two loads) has no free slot either.
      - minor
      - None in the design. The plan asks for few full bundles and a report of them, not for none. The engine marks such a bundle and leaves it unchanged, and the router issues it in two cycles. The FIR schedules keep their read-out bundles free of memory operations and put at most one load-store operation in every other bundle, and the 16-tap FIR keeps its window in a ring of eight registers, so neither FIR has a full bundle. ``make perf`` lists every bundle that a single fault leaves split and checks the count against ENGINE_MARKED.
-     - ``kr6_full_bundle`` at default, passing: two full bundles of four MACs and two memory operations (a store and a load of one word, then two stores to one word) under the MAC fault of each of units 0 to 3, with the router alone in both modes and after engine repair with either mode. The engine marks both bundles and leaves them unchanged (ENGINE_MARKED 2), the router issues each in two cycles (FALLBACK_CYCLES 2, FALLBACK_UNMARKED 0 after engine repair), and registers, accumulators, memory and CYCLES follow the model and the cycle-count rule. ``make perf``, met: every single operator fault with a twin stays within 15% in all four kernels after engine repair, the FIRs have no full bundle and lose no cycle (281 and 561 cycles), the DCT keeps two split bundles per body (822 cycles against 760, +8.2%), and no fault-free count grew. The kernel target runs ``kernel_target_KERNEL`` check this in CI, passing
+     - ``kr6_full_bundle`` at default, passing: two full bundles of four MACs and two memory operations (a store and a load of one word, then two stores to one word) under the MAC fault of each of units 0 to 3, with the router alone in both modes and after engine repair with either mode. The engine marks both bundles and leaves them unchanged (ENGINE_MARKED 2), the router issues each in two cycles (FALLBACK_CYCLES 2, FALLBACK_UNMARKED 0 after engine repair), and registers, accumulators, memory and CYCLES follow the model and the cycle-count rule. ``make perf`` on revision 956e0ca, met: every single operator fault with a twin stays within 15% in all four kernels after engine repair, the FIRs have no full bundle and lose no cycle (281 and 561 cycles), the DCT keeps two split bundles per body (822 cycles against 760, +8.2%), and no fault-free count grew. The kernel target runs ``kernel_target_KERNEL`` check this in CI, passing
    * - KR-7
      - Checked, and holding. A FIR read-out bundle of four MACs, an ACCRD and a NOP has a permutation under every single MAC fault, also with the MAC of unit 4 faulty after a load on unit 5 in the bundle before. The ACCRD then goes to unit 0 and the MACZ of unit 0 to unit 5. An ACCRD on unit 5 writes its register before a load of the next bundle on unit 5 does, so the two writes do not meet on unit 5's write port. The FFT keeps 149 cycles under every fault, and the self-test's MAC session runs on all units at once, so the self-test time does not change.
      - none
      - None needed.
-     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passes with a MAC on every unit, and each of its self-tests takes the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). ``make perf`` gives the FFT 149 cycles under every single operator fault
+     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passes with a MAC on every unit, and each of its self-tests takes the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). ``make perf`` on revision 956e0ca gives the FFT 149 cycles under every single operator fault
    * - CR-1
      - Task 1's local load fails and master core 0 loads it into the spare. Its read of the second data burst is accepted and its data held back 20,000 cycles with WATCHDOG_LIMIT at 3,000. The master keeps its role until the data returns. The progress rule counts a request that waits at the AXI4 manager under backpressure, DR-9 says that AXI waits count as progress, and neither says whether waiting for the data of an accepted read is such a wait.
      - serious

@@ -111,7 +111,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES | 17,480 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,718 cycles, 53 of them top-off patterns (10,062 at 2 units, 14,046 at 8) | within the boot-repair budget | `make unit-selftest-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns (only exactly that operator's fault-map bit set counts) | 14,231 of 14,283 (99.64%): ALU 99.62%, shifter 99.55%, MAC 99.68%, 117 of them by the top-off patterns. The 52 missed are proved by SAT to show under no legal encoding, and the netlists have no tied cell input and no gate without an output | 98% | `make diagnosis` |
-| full boot repair with self-test and rebinding, one operator fault on every core, 900-bundle images, BOOT_CYCLES from reset release | 31,959 cycles with 4 cores, 40,247 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
+| full boot repair with self-test and rebinding, one operator fault on every core, 929-bundle images (900 of them random bundles), BOOT_CYCLES from reset release | 31,959 cycles with 4 cores, 40,247 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | engine, 1024-bundle image with one multiplier fault, default mix of each unit count | 6,602 to 6,701 cycles at two to eight units (6,672 at six, 6,608 at eight) | under 16,000 at six units | `make unit-engine` |
 | one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +241.1 ps (EX1 execute, every other stage +248 ps or more, ID decode +415.6 ps), 117,286 cells, area 52,259 um2. 3 min with 3 synthesis threads | no negative slack | `make synth-core` |
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +215.9 ps (EX2), 724,789 cells with 96,900 registers and 48 RAM macros, area 246,542 um2, none with two inputs on one net; self-test units +1,078 ps. 22 min with 3 synthesis threads on a shared machine | no negative slack | `make synth` (`SYNTH_JOBS=3`) |

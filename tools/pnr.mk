@@ -40,7 +40,7 @@ $(call pnr_results,$(1))/1_2_yosys.v: $(call pnr_syn,$(1))/$(1).v syn/$(1).sdc
 pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	cd $(call pnr_work,$(1)) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  WORK_HOME=$(CURDIR)/$(call pnr_work,$(1)) DESIGN_CONFIG=$(CURDIR)/pnr/$(1)/config.mk \
-	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
+	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) PNR_BUILD=$(call pnr_build,$(1)) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) DONT_USE_CELLS="$(ASAP7_DONT_USE)" \
 	  POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_port_clocks.tcl \
 	  PRE_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_wiring.tcl \

@@ -5,9 +5,10 @@ PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-# The whole default cluster fails global routing on congestion after an hour,
-# so the cluster is laid out at the minimal build, synthesized by the same recipe in a folder of
-# its own. PNR_CLUSTER_BUILD=default takes the whole cluster.
+# The whole default cluster takes an hour on four threads and 10 GB of memory,
+# so the cluster is laid out at the minimal build, synthesized by the same
+# recipe in a folder of its own. PNR_CLUSTER_BUILD=default takes the whole
+# cluster, which also reads pnr/pg_cluster/default.mk.
 PNR_CLUSTER_BUILD ?= minimal
 pnr_build = $(if $(filter pg_cluster,$(1)),$(PNR_CLUSTER_BUILD),default)
 pnr_name = $(1)$(if $(filter default,$(call pnr_build,$(1))),,-$(call pnr_build,$(1)))

@@ -5,9 +5,10 @@ PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-# The whole default cluster fails global routing on congestion after an hour,
-# so the cluster is laid out at the minimal build, synthesized by the same recipe in a folder of
-# its own. PNR_CLUSTER_BUILD=default takes the whole cluster.
+# The whole default cluster takes an hour on four threads and 10 GB of memory,
+# so the cluster is laid out at the minimal build, synthesized by the same
+# recipe in a folder of its own. PNR_CLUSTER_BUILD=default takes the whole
+# cluster, which also reads pnr/pg_cluster/default.mk.
 PNR_CLUSTER_BUILD ?= minimal
 pnr_build = $(if $(filter pg_cluster,$(1)),$(PNR_CLUSTER_BUILD),default)
 pnr_name = $(1)$(if $(filter default,$(call pnr_build,$(1))),,-$(call pnr_build,$(1)))
@@ -40,7 +41,7 @@ $(call pnr_results,$(1))/1_2_yosys.v: $(call pnr_syn,$(1))/$(1).v syn/$(1).sdc
 pnr-$(1): $(call pnr_results,$(1))/1_2_yosys.v
 	cd $(call pnr_work,$(1)) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  WORK_HOME=$(CURDIR)/$(call pnr_work,$(1)) DESIGN_CONFIG=$(CURDIR)/pnr/$(1)/config.mk \
-	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) \
+	  PNR_HOME=$(CURDIR)/pnr PNR_SOURCE=$(CURDIR) PNR_BUILD=$(call pnr_build,$(1)) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_JOBS) DONT_USE_CELLS="$(ASAP7_DONT_USE)" \
 	  POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/pnr_port_clocks.tcl \
 	  PRE_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_wiring.tcl \

@@ -10,3 +10,8 @@ export MACRO_PLACE_HALO = 10 10
 # the gaps that the macro placer leaves between the four cores' banks.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
+
+# The detailed routes of the whole cluster took about 20 ps of hold slack at
+# the fast corner, twice what they take in the core, so hold is repaired with
+# 25 ps to spare here.
+export HOLD_SLACK_MARGIN = 25

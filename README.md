@@ -79,7 +79,7 @@ Outside CI:
 | `make test-full` | every top-level run at every build, the unit runs and the repair list (`dv/tests/repair_tests.txt`) at every build it names |
 | `make coverage COV_CONFIGS="minimal hetero default maximal"` | coverage at all four builds, two more than CI takes (known issues) |
 | `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
-| `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. The cluster is laid out at the minimal build (one core, two units, 32 registers), and `PNR_CLUSTER_BUILD=default` takes the whole default cluster. A second call goes on from the last finished stage |
+| `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. The cluster is laid out at the minimal build (one core, two units, 32 registers), and `PNR_CLUSTER_BUILD=default` takes the whole default cluster with the settings of `pnr/pg_cluster/default.mk`, which takes about an hour on four threads and 10 GB of memory. A second call goes on from the last finished stage |
 | `make pnr-equiv` | equivalence of each routed netlist with its RTL (`make pnr-equiv-pg_core`, `make pnr-equiv-pg_cluster`) |
 | `make gate-smoke`, `make gate-reset` | the synthesized default cluster of `make synth` in simulation from unknown register values: the smoke test against the model, and every control output known after reset |
 | `make formal-debug_cover` | the cover run of the debug crossing's proof environment, which takes about 400 s of CPU time |
@@ -123,17 +123,20 @@ The figures of `make synth-core`, `make synth`, `make synth-engine`, the gate-le
 |---|---|---|---|---|---|
 | one core, default build, `make pnr-pg_core` | 144,519 cells, 12 macros, 55,414 um2, 47.4% | 146,855 of 146,855, 0 | +73.6 ps, +54.7 ps (0, 0) | +763.8 ps, +12.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 | cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 120,064 cells, 12 macros, 54,552 um2, 46.2% | 120,494 of 120,494, 0 | +380.1 ps, +22.8 ps (0, 0) | +1,128.7 ps, +14.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| whole default cluster (4 cores, 6 units), `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` | 814,008 cells, 48 macros, 258,507 um2, 41.7% | 818,674 of 818,674, 0 | +113.3 ps, +34.0 ps (0, 0) | +901.1 ps, +5.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
-The whole default cluster was placed and given its clock tree, but global routing ended with congestion, 60 minutes after the start (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, revision 5d34f6c, 4 threads on a machine shared with other jobs). It has no routed figures. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
+The whole default cluster was laid out on revision 46b1147, whose RTL and constraints are those of the release (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, then `make pnr-report PNR_BLOCKS=pg_cluster PNR_CLUSTER_BUILD=default`). It took a 10 um halo around every macro, 40% core utilization and a placement density of 0.50 (`pnr/pg_cluster/default.mk`), and the hold repair margin of 25 ps that the release keeps for this block. Two earlier attempts with a 2 um halo and 45% utilization had failed, the second with congestion in global routing beside a data TCM macro. The stages below took 60 minutes 26 seconds on four threads, with a peak of 10.0 GB. Global placement was killed once by the machine's out-of-memory handler while other jobs held the memory, and the run went on from the finished pin placement with the same settings. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
 
 | stage of the whole default cluster | wall time | figures |
 |---|---|---|
-| floorplan, macro placement, taps, power grid | 2 min 51 s | 750,100 cells and 48 macros on a die of 748.7 by 748.7 um, 45% utilization |
-| pin placement and global placement, timing and routability driven | 14 min 51 s | final overflow 0.098, wire length 8.11 m, 6.6% of cell area added by timing repair. Setup -562 ps (TNS -790 ns) |
-| resizing | 1 min 13 s | 6,234 buffers, 2,902 cells resized. Setup -859 ps (TNS -635 ns) |
-| detailed placement | 2 min 55 s | largest move 89.1 um. Setup -1,816 ps (TNS -4,686 ns), on the load data path from a data TCM macro to the register file |
-| clock tree and timing repair | 13 min 25 s | 97,110 clock sinks, 5,127 clock buffers, skew 28.5 ps as built. Setup +90 ps, hold +25 ps, with 157,841 hold buffers, 1,041,040 instances in all |
-| global routing | 24 min 7 s, failed | overflow of 790,302 tracks on the first routes and 78,888 after 30 extra rounds. 6% of the die was above the routable capacity (152% at most), and 5,293 nets had to cross 5,260 tracks beside a data TCM macro of core 2 |
+| floorplan, macro placement, taps, power grid | 3 min 19 s | 725,821 cells and 48 macros on a die of 791.8 by 791.8 um, 40% utilization |
+| pin placement and global placement, timing and routability driven | 16 min 48 s | final overflow 0.099, wire length 7.54 m, 6.1% of cell area added by timing repair. Setup -75.7 ps (TNS -2.0 ns) |
+| resizing | 2 min 7 s | 423 buffers, 602 cells resized. Setup -75.8 ps (TNS -2.0 ns) |
+| detailed placement | 4 min 9 s | largest move 22.9 um. Setup -57.8 ps (TNS -0.9 ns) |
+| clock tree and timing repair | 10 min 58 s | 96,694 clock sinks, 4,387 clock buffers, skew 24.0 ps as built. Setup +151.6 ps, hold +25 ps, with 15,462 hold buffers, 880,664 instances in all |
+| global routing and timing repair | 4 min 52 s | overflow of 126,558 tracks on the first routes and 135 tracks on 130 edges after 8 extra rounds, on edges that still had free tracks beyond the derated capacity. Wire length 9.63 m. Setup +55.5 ps, 7,190 more hold buffers, no antenna violation |
+| detailed routing | 11 min 12 s | 38,534 violations after the first pass, none from the sixth round on. Wire length 8.05 m, 7.90 million vias |
+| fill, GDS merge, extraction, final report | 7 min 1 s | the row of the whole default cluster in the table above |
 
 | check | result | target | make target |
 |---|---|---|---|
@@ -166,6 +169,6 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | M01 and M55 are waived, each with its reason in `dv/mutants/mutants.tsv`. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. M84 is proved equivalent at the host's initiator only |
-| layout | the whole default cluster was laid out in neither of two attempts. The first was stopped in global placement after 10 minutes. The second ended with congestion in global routing after 60 minutes (table above). Its best figures are those after the clock tree, +90 ps setup and +25 ps hold, estimated from placement. The 157,841 hold buffers (15% of the instances) and the spacing of the macros beside core 2's data TCM are the likely causes, which no further run has confirmed. `make pnr` therefore lays out the cluster at the minimal build, and the whole cluster's timing is known from synthesis and placement only. |
-| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 14,951 hold buffers (9,312 inserted after the clock tree and 5,639 in the repair after global routing, 10.3% of its cells), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`) |
+| layout equivalence of the whole cluster | the routed netlist of the whole default cluster was not proved equal to its RTL: the equivalence check gave no answer within its budget of 3,600 s on four threads (`make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default PNR_BLOCKS=pg_cluster EQ_JOBS=4 EQ_WALL=3600`) and named no differing point. The routed core and minimal cluster are proved equal to their RTL. The fast-corner hold slack of the whole cluster is +5.2 ps, because its detailed routes took about 20 ps of the 25 ps margin |
+| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 14,951 hold buffers (9,312 inserted after the clock tree and 5,639 in the repair after global routing, 10.3% of its cells), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`). The whole default cluster carries 22,652 (15,462 after the clock tree and 7,190 after global routing) with its 25 ps margin |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

@@ -51,6 +51,20 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 
 Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix, an ALU and a multiply-accumulate operator on every unit and shifters on units 0, 2 and 3, `doc/overview.rst`). The register header for software is `include/pg_regs.h`.
 
+## Release 1.0
+
+Release 1.0 contains every feature listed above, and every unit runs at the top level of the four shipped builds. The default mix puts an ALU and a multiply-accumulate operator on every unit, so that a faulty MAC always leaves five healthy ones, and the hand-scheduled FIR kernels keep their read-out bundles free of memory operations. The RAM wrapper's macro branch runs in simulation on the models of the ASAP7 macros, and the layout gives hold its own clock uncertainty. The customer's measures stand as follows, each figure from the make target beside it (details under Measured results).
+
+| measure | target | release 1.0 | make target |
+|---|---|---|---|
+| kernel cycles after engine repair, any single faulty operator with a twin | at most 15% over fault-free | 16-tap FIR, 32-tap FIR and FFT add no cycle, DCT +8.2% (822 against 760, MAC of units 0 to 3). Delay-only router +43.6% to +91.3% | `make perf`, and the kernel target runs `make test-kernel_target_KERNEL-default` in CI |
+| cycles added by an empty fault map | zero | zero in the four kernels and in the fault-free core of every kernel target run | `make perf`, kernel target runs |
+| collapsed stuck-at faults of the unit operators localized by the boot self-test | 98% | 99.64% | `make diagnosis` |
+| full boot repair of four cores with one fault each, from reset release | 200,000 cycles | 31,959 cycles (40,247 at eight cores) | `make boot-repair-cycles` |
+| 400 MHz on ASAP7 | no negative setup or hold slack at the slow and fast corners | core, minimal cluster and whole default cluster routed with no DRC violation and no negative slack at either corner | `make pnr`, `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` |
+
+The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. At the maximal build 22 of its 57 top-level runs were run again and passed, the repair list of `make test-repair` was not run again, and CI runs smoke, a random program and a random-fault program at the maximal build.
+
 ## Layout
 
 | folder | contents |

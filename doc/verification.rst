@@ -143,7 +143,7 @@ The bound checker ``pg_xfer_checker`` asserts that after an abort no new request
 Configurations
 --------------
 
-CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, and ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds. The first run of a build compiles the simulation model into ``build/tb/models`` (``DV_MODELS``), and the later runs with the same sources and options load it. ``jtag_openocd``, whose build holds C sources, and every run at the maximal build compile their own. The coverage target runs shares of the suite at the minimal and heterogeneous builds under Verilator (Coverage below). ``make test-full`` runs every run at every build.
+CI runs the top-level suite at four builds across the tested range. In the simulator every top-level test runs once with all bound checkers: every run of the default build, each run that the default build does not have at the first of the minimal, heterogeneous and maximal builds that lists it, ``smoke``, ``random1`` and ``fault_random1`` at the heterogeneous and maximal builds, and the five runs of the macro build below. That makes 122 runs in ``make test`` (``DV_CI_RESULTS`` of ``dv/dv.mk``): the 107 runs of the default build, ``boot_all_declined``, ``boot_no_candidate`` and ``selftest_operator`` at the minimal build, ``boot_single_multiplier`` and the three spread runs at the heterogeneous build, the three at the maximal build and the five at the macro build. The first run of a build compiles the simulation model into ``build/tb/models`` (``DV_MODELS``), and the later runs with the same sources and options load it. ``jtag_openocd``, whose build holds C sources, and every run at the maximal build compile their own. The coverage target runs shares of the suite at the minimal and heterogeneous builds under Verilator (Coverage below). ``make test-full`` runs every run at every build: 107 at the default, 59 at the minimal, 57 at the heterogeneous and 57 at the maximal build, and the five of the macro build.
 
 .. list-table::
    :header-rows: 1
@@ -183,9 +183,9 @@ In the last measurements, before revision 879d039, on eight cores under a load o
 Tests
 -----
 
-A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero (or macro for the runs of the macro build), and a unit run as ``make unit-NAME-SEED``. The 30 unit runs are secded-1, lsu-1 to lsu-3, lsu_macro-1 (the load-store unit on the macro models), exec-1, exec-2, capture-1 (the capture network of a split bundle), selftest-1, selftest2-1 and selftest8-1 (the self-test unit at six, two and eight units), selftestmix-1 (four units, unit 3 with a shifter and a multiplier but no ALU), xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), irq-1, irq1-1 and irq8-1 (the interrupt controller at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
+A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero (or macro for the runs of the macro build), and a unit run as ``make unit-NAME-SEED``. The 30 unit runs are secded-1, lsu-1 to lsu-3, lsu_macro-1 (the load-store unit on the macro models), exec-1, exec-2, capture-1 (the capture network of a split bundle), selftest-1, selftest2-1 and selftest8-1 (the self-test unit at six, two and eight units), selftestmix-1 (four units, unit 3 with a shifter and a multiplier but no ALU), xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), irq-1, irq1-1 and irq8-1 (the interrupt controller at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs CI's share of the top-level runs (Configurations above) and every unit run, and ``make test-full`` every top-level run at every build. Directed tests run on seed 1, the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``, and the random programs under faults on seeds 1 to 4 as ``fault_random1`` to ``fault_random4``. The design-review cases run at the builds that ``dv/tests/review_tests.txt`` names for each, and the self-test, boot-repair and firewall runs of ``dv/tests/repair_tests.txt`` at further builds in ``make test-repair``. A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
 
-The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
+The status column gives the outcome of the last ``make test-full``. With the default mix of revision 150b490, every top-level run of the default, minimal and heterogeneous builds passed again, and 22 of the 57 runs of the maximal build were run again and passed. The list of ``make test-repair`` was not run again. A status at the maximal build, or of a run of ``dv/tests/repair_tests.txt`` at a build that ``dv/tests/review_tests.txt`` does not name, may therefore come from a run before that revision. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 
 .. list-table::
    :header-rows: 1

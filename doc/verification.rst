@@ -638,7 +638,7 @@ Line points are statement blocks and case items, and branch points are both arms
 
 The C++ of the top-level testbench is large, because Verilator inlines each task of the testbench top at every call (the test dispatch alone is a 12 MB function at the minimal build). The target therefore compiles it at ``-O0`` in eight groups with two jobs (``COV_OPT``, ``COV_GROUPS``, ``COV_JOBS``), in a make step after the verilation, so that the memory that Verilator holds is freed first, and it builds one top-level testbench at a time, in the order of ``COV_CONFIGS``. The unit testbenches are built beside them.
 
-``dv/coverage/exclusions.tsv`` holds 14 entries, which matched 31 points on revision b393582: the constant functions ``default_ops`` of ``pg_cluster`` and ``path_mask`` of ``pg_repair_regs``, which run only at elaboration, the default arms of eleven state cases whose state register takes only listed states, and the default arm of the signature table, whose session number stops at the last session. No cover point is listed as unreachable.
+``dv/coverage/exclusions.tsv`` holds 14 entries, which matched 31 points on revision b393582 and 55 in the whole CI run on revision 6befae4: the constant functions ``default_ops`` of ``pg_cluster`` and ``path_mask`` of ``pg_repair_regs``, which run only at elaboration, the default arms of eleven state cases whose state register takes only listed states, and the default arm of the signature table, whose session number stops at the last session. No cover point is listed as unreachable.
 
 CI runs ``make coverage`` at the minimal and heterogeneous builds with the unit runs. The fault plant sets the cost of the larger builds. It forces every bit of every operator output, read-port mux and forwarding path of every unit with statements of its own (712 bits per unit at the heterogeneous build, 968 at the default build and 1,224 at the maximal build, each with two force statements and a release). Verilator converts these statements within a second and then runs for many minutes at flat memory before it goes on. The wait lies between the force conversion and the end of the DFG passes that follow it, and turning those passes off (``-fno-dfg``) does not shorten it. At the heterogeneous build, verilated with the coverage options one change at a time on the loaded machine before revision 7360192:
 
@@ -740,12 +740,16 @@ On revision b393582, ``/usr/bin/time make -j2 coverage`` from a clean coverage f
      - not measured
      - not measured
 
+In the whole CI run on revision 6befae4 the merged figures were 97.0% of lines (1,206 of 1,243) and 95.8% of branches (1,586 of 1,656), with 118 of 124 cover points reached (README, Measured results). No coverage run since the default mix changed (revision 150b490) is recorded, so every coverage figure here predates the RTL of the release.
+
 Of the 114 cover points of revision b393582, 110 are reached. The other four are listed in ``dv/known_failures.txt``, so the target reports them and does not fail:
 
 * ``c_path_wait_delay_only`` of ``pg_cover_router``: ``router_forwarding_fault`` needs four units and plants path faults, which the minimal build (two units) cannot run and the heterogeneous coverage build does not carry,
 * ``c_unrepairable_delay_only`` of ``pg_cover_router``: ``router_unrepairable`` runs in reroute-and-split mode only, and no test presents an unrepairable operation in delay-only mode,
 * ``c_full`` of ``pg_fifo_checker`` on the crossbar target's route FIFO: ``unit-xbar-6`` reaches it with some random initial states only, which move with every change of the build,
 * the transfer error event of ``pg_xfer_checker``: neither ``unit-xfer-1`` nor ``boot_master_failure`` at the heterogeneous build raises it.
+
+By revision 6befae4 the count had grown to 124, among them the cover points of the checkers that revision 4b70650 bound in every top-level run. Three of those are reached by no coverage run and are listed as well: a program TCM request that waits for the port, a fetch repair after a wrong speculative next address, and a write response that the host holds back. The list therefore holds seven cover points. In the CI run on revision 6befae4 the crossbar route FIFO's ``c_full`` was reached, and the other six were not.
 
 ``pg_cover_firewall`` first held the register classes in a covergroup with a cross of class and refusal. Its bins counted more samples than the run had writes, so the classes are cover properties now. The other covergroups (``cg_rule`` and ``cg_take``) count plausibly: the takes of ``cg_take`` in ``unit-irq-1`` add up to the takes that ``pg_irq_checker`` counts.
 
@@ -1153,5 +1157,5 @@ Measured targets
      - ``make boot-repair-cycles`` (``boot_one_fault_each`` at default and maximal)
      - met on revision 28b653d: 31,959 cycles at default (four cores, one operator fault each, images of 929 bundles, 900 of them random) and 40,247 at maximal (eight cores), with the top-off patterns in every core's self-test
    * - 90% line and branch coverage
-     - ``make coverage`` (minimal build and unit runs)
-     - met for the merged figures of the CI run before revision a6bae84: lines 96.7% (1,177 of 1,217), branches 95.5% (1,579 of 1,654), 31 points excluded. 103 of 114 cover points are reached and the other 11 are listed in ``dv/known_failures.txt``. The default, heterogeneous and maximal builds have not been measured
+     - ``make coverage`` (minimal and heterogeneous builds and unit runs)
+     - met for the merged figures of the whole CI run on revision 6befae4: lines 97.0% (1,206 of 1,243), branches 95.8% (1,586 of 1,656), 55 points excluded. 118 of 124 cover points are reached and the other 6 are listed in ``dv/known_failures.txt`` (Coverage above). The default and maximal builds have not been measured, and no coverage run since revision 150b490 is recorded

@@ -806,7 +806,7 @@ The router's properties are proved on ``pg_router`` alone at two, three and four
 
 Without the rule that two stores have the same capability, ``exchange`` fails at every size: with the first store capable only on the second load-store unit and the second store on both, the later issue cycle places each on the lowest-numbered capable free unit and exchanges them. Decode cannot present such a bundle, because a store needs both read-port muxes of its unit whatever its slot.
 
-The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_default`` to ``capability_u8_full``). At two units the default mix is the full one, so the second run there takes a single shifter and multiplier on unit 0. All nine pass.
+The router takes the operator and mux faults only through ``static_capable``, so ``make formal`` also proves ``pg_capability`` against conditions 1 and 2 of the capability rule, written again in ``pg_capability_formal``: for every executing slot of a legal bundle the capability on each unit and the ``unrepairable`` flag match the rule. The module is combinational, and the proof holds for every input at 2, 3, 4, 6 and 8 units with the full, default and single-shifter single-multiplier mixes (runs ``capability_u2_default`` to ``capability_u8_full``). At two units the default mix is the full one, so the second run there takes a single shifter and multiplier on unit 0. All nine passed in the whole CI run on revision 6befae4, whose runs had the mixes from before the default mix changed (``capability_u2_full`` in place of ``capability_u2_single``, and no MAC on the last unit in the default runs). No run of the present nine, which revision b04c7ef set, is recorded.
 
 Each property is also a concurrent assertion of the bound checker ``pg_router_checker`` (``dv/checkers``), which is bound to every core's router in every top-level simulation. The router tests of ``dv/tests/review_tests.txt`` and ``random1`` and ``random2`` at the default build, ``random1`` at the four builds and ``random2`` at the maximal build ran with it without a failure.
 
@@ -883,7 +883,7 @@ The progress bounds are proved on each side alone, on its own clock, by ``pg_deb
 Proof runs
 ~~~~~~~~~~
 
-The last timed ``make -j2 formal``, run before revision 1039955, took 12 minutes 29 seconds of wall-clock time and 9 minutes 45 seconds of CPU time (user and system) on the shared 8-core machine at a load of 30 to 60, where the wall-clock times of single runs were two to five times their CPU times. The times below are the wall-clock times of that run. PDR proofs hold in every reachable state and are unbounded. Bounded runs hold for every trace up to the depth given, counted in clock cycles from reset (formal steps for the debug crossing). Cover runs pass when every cover is reached within the depth.
+The last timed ``make -j2 formal``, run before revision 1039955, took 12 minutes 29 seconds of wall-clock time and 9 minutes 45 seconds of CPU time (user and system) on the shared 8-core machine at a load of 30 to 60, where the wall-clock times of single runs were two to five times their CPU times. The times below are the wall-clock times of that run. The RTL that the crossbar and firewall runs read (``pg_firewall.v``, and ``pg_defs.vh`` for every run) changed after that revision, so these times are of the older RTL. The latest recorded outcome of every run is that of the whole CI run on revision 6befae4, in which every run of ``make formal`` passed (README, Measured results). PDR proofs hold in every reachable state and are unbounded. Bounded runs hold for every trace up to the depth given, counted in clock cycles from reset (formal steps for the debug crossing). Cover runs pass when every cover is reached within the depth.
 
 .. list-table::
    :header-rows: 1

@@ -115,7 +115,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles on revision 28b653d) and ``make boot-repair-cycles`` at eight cores (40,247 cycles in ``test-boot_one_fault_each-maximal`` on revision 28b653d), passing
+     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles on revision 28b653d) and ``make boot-repair-cycles`` at eight cores (40,247 cycles in its ``boot_one_fault_each`` run at the maximal build on revision 28b653d), passing
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit, the crossbar with the AXI4 manager, the transfer controller and the coordinator have unit testbenches of their own. The rebinding engine has its own testbench as well, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
+The cluster is verified against an instruction-level reference model of the whole cluster, written in SystemVerilog from this specification without reference to the RTL. Where model and RTL disagree, this specification decides which one is fixed. The SECDED code, the load-store unit, the execution unit, the capture network of a split bundle, the self-test unit, the crossbar with the AXI4 manager, the interrupt controller, the transfer controller and the coordinator have unit testbenches of their own. The rebinding engine has its own testbench as well, and the router's properties are proved formally at two to four units. Expected values always come from the model or from an independent implementation, never from the design.
 
 Reference model
 ---------------

@@ -185,7 +185,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Checked, and holding. A FIR read-out bundle of four MACs, an ACCRD and a NOP has a permutation under every single MAC fault, also with the MAC of unit 4 faulty after a load on unit 5 in the bundle before. The ACCRD then goes to unit 0 and the MACZ of unit 0 to unit 5. An ACCRD on unit 5 writes its register before a load of the next bundle on unit 5 does, so the two writes do not meet on unit 5's write port. The FFT keeps 149 cycles under every fault, and the self-test's MAC session runs on all units at once, so the self-test time does not change.
      - none
      - None needed.
-     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passes with a MAC on every unit, and each of its self-tests takes the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). ``make perf`` on revision 956e0ca gives the FFT 149 cycles under every single operator fault
+     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passed with a MAC on every unit on the tree of revision 66b8ece, and each of its self-tests took the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). ``make perf`` on revision 956e0ca gives the FFT 149 cycles under every single operator fault
    * - CR-1
      - Task 1's local load fails and master core 0 loads it into the spare. Its read of the second data burst is accepted and its data held back 20,000 cycles with WATCHDOG_LIMIT at 3,000. The master keeps its role until the data returns. The progress rule counts a request that waits at the AXI4 manager under backpressure, DR-9 says that AXI waits count as progress, and neither says whether waiting for the data of an accepted read is such a wait.
      - serious

@@ -55,7 +55,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A master loses its role between writing a remap entry and finishing the image reload, and the next master finds the remap done and the image torn.
      - serious
      - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. A request held by AXI backpressure counts as progress, and a read or write that waits for its answer after it was accepted does not.
-     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero, and ``boot_master_failure`` also at maximal
+     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero, and ``boot_master_failure`` also at maximal. No result of ``boot_master_stall`` at maximal, where ``make test-repair`` runs it, is recorded
    * - DR-10
      - At boot the firewall refuses the self-test's defect-table writes, and a core whose guard declined is never loaded before foreign repair.
      - serious
@@ -115,7 +115,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At 8 units an engine that does not overlap memory with its search needs about 18 cycles per bundle.
      - minor
      - Reads and writes of the image overlap the search.
-     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles on revision 28b653d) and ``make boot-repair-cycles`` at eight cores (40,247 cycles in ``test-boot_one_fault_each-maximal`` on revision 28b653d), passing
+     - ``engine_time`` in ``unit-engine6-1`` and ``unit-engine8-1`` (a 1024-bundle image in 6,672 and 6,608 cycles on revision 28b653d) and ``make boot-repair-cycles`` at eight cores (40,247 cycles in its ``boot_one_fault_each`` run at the maximal build on revision 28b653d), passing
    * - DR-22
      - One core's register file is about 40,000 cells, too large for one layout run.
      - minor
@@ -135,7 +135,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A core whose self-test never completes reaches the global phase with an empty or partial fault map, and foreign repair rebinds its program for faults it never found.
      - serious
      - A per-core diagnosis-complete flag is set once the fault map is written. A core without it at the barrier, also after a timeout, is set self-repair failed, held halted and its task rebound.
-     - ``boot_diagnosis_incomplete`` (``pattern_enable`` held on core 0 until BARRIER_LIMIT), passing at default and hetero
+     - ``boot_diagnosis_incomplete`` (``pattern_enable`` held on core 0 until BARRIER_LIMIT), passing at default and hetero. No result at maximal, where ``make test-repair`` runs it, is recorded
    * - R2-4
      - With MAC on units 1 to 4, a FIR loop that issues four accumulates per bundle has no twin for a faulty MAC, so every bundle splits.
      - serious
@@ -150,7 +150,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - When the class check comes before the guard, a core that lacks a class for its own task never runs its guard and cannot be master. If no core passes, for example in a one-core cluster whose guard declines, the barrier waits for a master forever.
      - serious
      - The guard runs before the class check, and any core whose guard passed can be master, preferring self-repair done and then the lowest index. With no candidate the tasks are marked unassigned, boot ends and STATUS.ERROR reports it.
-     - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), passing at default, minimal and hetero. ``r2_6_failed_master`` at default: core 0 lacks the multiplier its task needs and every other guard declines, so core 0 is elected, repairs the other cores and swaps its task, passing
+     - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), the first passing at default, minimal and hetero and the second at default and minimal, the builds that ``dv/tests/repair_tests.txt`` gives it. No result of ``boot_no_candidate`` at maximal, where ``make test-repair`` runs it, is recorded. ``r2_6_failed_master`` at default: core 0 lacks the multiplier its task needs and every other guard declines, so core 0 is elected, repairs the other cores and swaps its task, passing
    * - KR-1
      - Proposed change: the delayed operations of a split bundle issue with the next bundle when it leaves a capable unit idle and has no dependency on them. With the MACs of units 1 and 3 faulty, bundle A's products into r11 and r13 are delayed. r11 co-issues with bundle B and r13 issues after B, so A's older product overwrites B's add into r13.
      - serious
@@ -185,7 +185,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Checked, and holding. A FIR read-out bundle of four MACs, an ACCRD and a NOP has a permutation under every single MAC fault, also with the MAC of unit 4 faulty after a load on unit 5 in the bundle before. The ACCRD then goes to unit 0 and the MACZ of unit 0 to unit 5. An ACCRD on unit 5 writes its register before a load of the next bundle on unit 5 does, so the two writes do not meet on unit 5's write port. The FFT keeps 149 cycles under every fault, and the self-test's MAC session runs on all units at once, so the self-test time does not change.
      - none
      - None needed.
-     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passes with a MAC on every unit, and each of its self-tests takes the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). ``make perf`` on revision 956e0ca gives the FFT 149 cycles under every single operator fault
+     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passed with a MAC on every unit on the tree of revision 66b8ece, and each of its self-tests took the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). ``make perf`` on revision 956e0ca gives the FFT 149 cycles under every single operator fault
    * - CR-1
      - Task 1's local load fails and master core 0 loads it into the spare. Its read of the second data burst is accepted and its data held back 20,000 cycles with WATCHDOG_LIMIT at 3,000. The master keeps its role until the data returns. The progress rule counts a request that waits at the AXI4 manager under backpressure, DR-9 says that AXI waits count as progress, and neither says whether waiting for the data of an accepted read is such a wait.
      - serious

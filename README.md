@@ -49,7 +49,7 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - Interrupt controller with 32 sources (the `irq_in` lines and nine cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core. A core takes an interrupt at a bundle boundary outside delay slots and never between the issue cycles of a split bundle, with EPC, CAUSE, a mask until RETI and a vector per source.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a debug access register: halt, resume and single step of each core, four bundle-address breakpoints per core, register access of a halted core, and cluster memory access as a crossbar initiator, all across a four-phase handshake to the core clock, with TCK up to a quarter of the clk rate (`doc/interface.rst`).
 
-Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix, an ALU and a multiply-accumulate operator on every unit and shifters on units 0, 2 and 3, `doc/overview.rst`). The register header for software is `include/pg_regs.h`.
+Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix, an ALU and a multiply-accumulate operator on every unit and shifters on units 0, 2 and 3 from six units up, on unit 0 and one other unit in smaller builds, `doc/overview.rst`). The register header for software is `include/pg_regs.h`.
 
 ## Release 1.0
 
@@ -84,7 +84,7 @@ The test command, which CI runs, is
 make -j"$(nproc)" ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the four shipped builds and the macro build), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, smoke, a random program and a random-fault program at the heterogeneous and maximal builds, and five runs at the macro build), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Runs with the same sources and options load the simulation model that the first of them compiled (`build/tb/models`), except at the maximal build, where every run compiles its own. Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
+It runs `lint` (Verilator -Wall and slang on the four shipped builds and the macro build), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, smoke, a random program and a random-fault program at the heterogeneous and maximal builds, and five runs at the macro build), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Runs with the same sources and options load the simulation model that the first of them compiled (`build/tb/models`), except at the maximal build, where every run compiles its own, and `jtag_openocd`, which compiles the model with its remote-bitbang server. Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
 
 Outside CI:
 
@@ -139,7 +139,7 @@ The figures of `make synth-core`, `make synth`, `make synth-engine`, the gate-le
 | cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 120,064 cells, 12 macros, 54,552 um2, 46.2% | 120,494 of 120,494, 0 | +380.1 ps, +22.8 ps (0, 0) | +1,128.7 ps, +14.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 | whole default cluster (4 cores, 6 units), `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` | 814,008 cells, 48 macros, 258,507 um2, 41.7% | 818,674 of 818,674, 0 | +113.3 ps, +34.0 ps (0, 0) | +901.1 ps, +5.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
-The whole default cluster was laid out on revision 46b1147, whose RTL and constraints are those of the release (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, then `make pnr-report PNR_BLOCKS=pg_cluster PNR_CLUSTER_BUILD=default`). It took a 10 um halo around every macro, 40% core utilization and a placement density of 0.50 (`pnr/pg_cluster/default.mk`), and the hold repair margin of 25 ps that the release keeps for this block. Two earlier attempts with a 2 um halo and 45% utilization had failed, the second with congestion in global routing beside a data TCM macro. The stages below took 60 minutes 26 seconds on four threads, with a peak of 10.0 GB. Global placement was killed once by the machine's out-of-memory handler while other jobs held the memory, and the run went on from the finished pin placement with the same settings. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
+The whole default cluster was laid out on revision 46b1147, whose RTL and constraints are those of the release but for the simulation models of the RAM macros (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, then `make pnr-report PNR_BLOCKS=pg_cluster PNR_CLUSTER_BUILD=default`). It took a 10 um halo around every macro, 40% core utilization and a placement density of 0.50 (`pnr/pg_cluster/default.mk`), and the hold repair margin of 25 ps that the release keeps for this block. Two earlier attempts with a 2 um halo and 45% utilization had failed, the second with congestion in global routing beside a data TCM macro. The stages below took 60 minutes 26 seconds on four threads, with a peak of 10.0 GB. Global placement was killed once by the machine's out-of-memory handler while other jobs held the memory, and the run went on from the finished pin placement with the same settings. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
 
 | stage of the whole default cluster | wall time | figures |
 |---|---|---|
@@ -159,7 +159,7 @@ The whole default cluster was laid out on revision 46b1147, whose RTL and constr
 | equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 834 s on 2 threads (1,051 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster with its RTL, the 12 RAM macros compared at their pins | equivalent in 207 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 
-Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
+Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`, on revision 956e0ca, whose RTL and kernel schedules are those of the release): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
 
 | kernel | loop body, slots used, bound | fault-free | worst after engine repair | worst delay-only | 15% target |
 |---|---|---|---|---|---|

@@ -170,6 +170,7 @@
   `PG_TEST(kr7_readout)
   `PG_TEST(kr7_accrd_load)
   `PG_TEST(kr6_full_bundle)
+  `PG_TEST(dr9_remap_order)
 `endif
 
   task automatic run_test(string name);

@@ -260,3 +260,113 @@
                       reroutes, fallback, unmarked));
     end
   endtask
+
+  // DR-9: a remap entry names the new host only once the move is complete. The host polls
+  // REMAP and TASK_STATE of the moved task through the whole boot. Each entry is read before
+  // the progress, which only grows once the entry is written, so a read of the new host with
+  // progress short of the step's end is a write that came too early. Round 0 loses the first
+  // master on an AXI error in the data image of the moved task, round 1 on the watchdog while
+  // its engine is held in the rebinding of that task. The host writes the fault maps, so no
+  // self-test runs.
+  int dr9_window_polls;
+  int dr9_polls;
+
+  function automatic int dr9_needed_progress(int task_index);
+    int host;
+    bit [31:0] paths;
+    host = model.plan_task_host[task_index];
+    paths = '0;
+    for (int consumer = 0; consumer < NUM_UNITS; consumer++) paths |= expect_fmap_path[host][consumer];
+    return (expect_fmap_op[host] == 0 && expect_fmap_mux[host] == 0 && paths == 0) ? 2 : 3;
+  endfunction
+
+  task automatic dr9_watch(string name, int moved, int needed, bit stall_master, output bit ok);
+    bit [31:0] status;
+    bit [31:0] coord;
+    bit [31:0] remap;
+    bit [31:0] state;
+    bit stalled;
+    int early;
+    longint unsigned start;
+    dr9_window_polls = 0;
+    dr9_polls = 0;
+    early = 0;
+    stalled = 0;
+    ok = 0;
+    start = pg_tb_pkg::cycle;
+    while (pg_tb_pkg::cycle - start < 600000) begin
+      reg_read(`PG_REG_COORD, coord);
+      if (stall_master && !stalled && coord[6:4] == 3'd3) begin
+        check(coord[3] && coord[2:0] == 3'd0, $sformatf("%s: COORD 0x%04h, expected core 0 elected", name, coord));
+        engine_force(0, 1);
+        stalled = 1;
+      end
+      reg_read(`PG_REG_REMAP_BASE + 4 * moved, remap);
+      reg_read(`PG_REG_TASK_STATE + 4 * moved, state);
+      dr9_polls++;
+      if (state[2:0] >= 3'd1 && state[2:0] < 3'(needed)) begin
+        dr9_window_polls++;
+        if (remap[2:0] != 3'(moved) && early < 4) begin
+          fail($sformatf("%s: REMAP_%0d names core %0d while TASK_STATE_%0d is 0x%02h, the move ends at progress %0d (COORD 0x%04h)",
+                         name, moved, remap[2:0], moved, state, needed, coord));
+          early++;
+        end
+      end else if (remap[2:0] != 3'(moved) && state[2:0] < 3'(needed) && early < 4) begin
+        fail($sformatf("%s: REMAP_%0d names core %0d while TASK_STATE_%0d is 0x%02h (COORD 0x%04h)", name, moved,
+                       remap[2:0], moved, state, coord));
+        early++;
+      end
+      reg_read(`PG_REG_STATUS, status);
+      if ((status & 32'h6) != 0) begin
+        ok = 1;
+        break;
+      end
+    end
+    check(ok, $sformatf("%s: boot did not end within 600,000 cycles, STATUS 0x%08h", name, status));
+    note($sformatf("%s: %0d polls, %0d of them while task %0d was between its program load and progress %0d", name,
+                   dr9_polls, dr9_window_polls, moved, needed));
+    check(dr9_window_polls > 0, $sformatf("%s: no poll fell inside the move of task %0d, so its order was not seen",
+                                         name, moved));
+  endtask
+
+  task automatic test_dr9_remap_order();
+    if (NUM_CORES < 3) begin
+      fail("dr9_remap_order needs a spare core and two candidates");
+      return;
+    end
+    for (int round = 0; round < 2; round++) begin
+      bit ok;
+      int needed;
+      string name;
+      name = (round == 0) ? "DR-9 master lost on an AXI error" : "DR-9 master lost with its engine held";
+      repair_setup();
+      repair_tasks(NUM_CORES - 1, 8'h00);
+
+      // a data image of 2 KB, so that the loads of the moved task last
+      foreach (images[task_index]) fill_data(images[task_index], 512, 32'h6900 + task_index);
+      one_fault_each();
+      u_mem.set_error_line_once(PROG_AREA + PROG_STRIDE + 32'h20, RESP_SLVERR_CODE);
+      u_mem.set_backpressure(60);
+      u_mem.set_latency(1, 8);
+      skip_ext_line.delete();
+      if (round == 0) begin
+        u_mem.set_error_line_once(DATA_AREA + DATA_STRIDE + 32'h600, RESP_SLVERR_CODE);
+        model.repair_load_failures[1] = 2;
+        repair_boot(CFG_REBIND);
+      end else begin
+        model.repair_load_failures[1] = 1;
+        model.repair_master_stalls[0] = 1'b1;
+        repair_boot(CFG_REBIND, 32'h0, 32'd3000);
+      end
+      check(model.plan_elections == 2 && model.plan_moved[1] && model.plan_task_host[1] == NUM_CORES - 1,
+            $sformatf("model: %s, expected a second election and task 1 on the spare", model.plan_summary()));
+      needed = dr9_needed_progress(1);
+      check(round == 0 || needed == 3, $sformatf("%s: the spare's map is empty, so nothing is rebound", name));
+      dr9_watch(name, 1, needed, round == 1, ok);
+      if (ok) repair_wait_done(ok);
+      engine_release_all();
+      if (!ok) continue;
+      repair_check_release();
+      repair_compare();
+    end
+  endtask

@@ -281,6 +281,28 @@ module selftest_unit_tb #(
     return {23'd0, 1'b1, 4'd0, healthy};
   endfunction
 
+  // MAC session issues: every MAC unit takes each pattern in the same cycle, so the session
+  // lasts its pattern count whatever the number of MAC units
+  localparam int MacPatterns = 256 + 512 + 2048 + 8;
+  bit count_mac = 0;
+  int mac_cycles;
+  int mac_partial_cycles;
+
+  always @(posedge clk)
+    if (count_mac) begin
+      logic [NumUnits-1:0] issuing;
+      logic [NumUnits-1:0] capable;
+      for (int u = 0; u < NumUnits; u++) begin
+        issuing[u] = dut.u_selftest.issue_valid[u] &&
+            dut.u_selftest.issue_slot[`PG_SLOT_W*u+29+:3] == `PG_CLASS_MAC;
+        capable[u] = UnitOps[3*u+2];
+      end
+      if (issuing != '0) begin
+        mac_cycles++;
+        if (issuing != capable) mac_partial_cycles++;
+      end
+    end
+
   task automatic pulse(ref logic signal);
     @(negedge clk);
     signal = 1'b1;
@@ -353,7 +375,14 @@ module selftest_unit_tb #(
     repeat (5) @(posedge clk);
 
     expect_clear();
+    mac_cycles = 0;
+    mac_partial_cycles = 0;
+    count_mac = 1;
     run_selftest("fault-free");
+    count_mac = 0;
+    expect_equal(mac_cycles, MacPatterns, "fault-free: cycles with a MAC-class issue");
+    expect_equal(mac_partial_cycles, 0, "fault-free: MAC-class issue cycles without every MAC unit");
+    $display("fault-free: MAC session %0d cycles, %0d of them without every MAC unit", mac_cycles, mac_partial_cycles);
 
     // operator outputs: only the operator's own bit, as the forwarding sessions pass their values
     // through an operator whose session passed (the shifter of a unit whose ALU failed), or are

@@ -55,7 +55,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A master loses its role between writing a remap entry and finishing the image reload, and the next master finds the remap done and the image torn.
      - serious
      - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. A request held by AXI backpressure counts as progress, and a read or write that waits for its answer after it was accepted does not.
-     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero, and ``boot_master_failure`` also at maximal
+     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero, and ``boot_master_failure`` also at maximal. ``dr9_remap_order`` at default, passing: a moved task loses its first master once on an AXI error in its data image and once on the watchdog while the master's engine is held in the task's rebinding, and the host polls REMAP and TASK_STATE of the task throughout (211 and 323 polls on revision ecc74a7, 38 and 150 of them inside the move). REMAP must keep the old core until TASK_STATE shows the task rebound, and release and results must follow the model. A probe that forced an early remap write at the program load and, in a second run, at the data load was caught by this check and by the coordinator checker's assertion on the order of the remap write
    * - DR-10
      - At boot the firewall refuses the self-test's defect-table writes, and a core whose guard declined is never loaded before foreign repair.
      - serious
@@ -185,7 +185,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Checked, and holding. A FIR read-out bundle of four MACs, an ACCRD and a NOP has a permutation under every single MAC fault, also with the MAC of unit 4 faulty after a load on unit 5 in the bundle before. The ACCRD then goes to unit 0 and the MACZ of unit 0 to unit 5. An ACCRD on unit 5 writes its register before a load of the next bundle on unit 5 does, so the two writes do not meet on unit 5's write port. The FFT keeps 149 cycles under every fault, and the self-test's MAC session runs on all units at once, so the self-test time does not change.
      - none
      - None needed.
-     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passes with a MAC on every unit, and each of its self-tests takes the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case). ``make perf`` on revision 956e0ca gives the FFT 149 cycles under every single operator fault
+     - ``kr7_readout`` at default and maximal, passing: the read-out bundle under the MAC fault of units 0 to 3 and of both load-store units after a load on the upper load-store unit, and of unit 1 and the lower load-store unit with no load before. With the router alone each fault costs one reroute, or one later issue cycle for the ACCRD after the load and in delay-only mode, and the fault of the upper unit, whose slot holds the NOP, costs nothing. After engine repair the router adds nothing, no bundle is marked, and the program TCM holds the bundle as the search order of :doc:`repair` moves it. ``kr7_accrd_load`` at default and maximal, passing: an ACCRD on the upper load-store unit and a load on that unit in the next bundle, with no fault, with the ACCRD moved there from the lower unit, with the load moved there by a faulty operand-A mux of the lower unit, and with an accumulate moved beside them, in the same four settings. In both runs results and CYCLES follow the model and the cycle-count rule, and the fault-use checker finds no operation on a faulty operator. ``unit-selftest-1`` passes with a MAC on every unit, and each of its self-tests took the same cycles as with the five-MAC mix (12,054 or 12,718 by fault case), which the run prints and does not compare. The fault-free run of ``unit-selftest-1``, ``unit-selftest2-1``, ``unit-selftest8-1`` and ``unit-selftestmix-1`` checks that the MAC session issues its 2,824 patterns in 2,824 cycles with every MAC unit of the mix in each of them, passing, so the session length does not depend on the number of MAC units. The same run with the five-MAC mix (``-G Mix=24\'hDFEF``) gave 2,824 cycles and the same 12,718 cycles of fault-free self-test. ``make perf`` on revision 956e0ca gives the FFT 149 cycles under every single operator fault
    * - CR-1
      - Task 1's local load fails and master core 0 loads it into the spare. Its read of the second data burst is accepted and its data held back 20,000 cycles with WATCHDOG_LIMIT at 3,000. The master keeps its role until the data returns. The progress rule counts a request that waits at the AXI4 manager under backpressure, DR-9 says that AXI waits count as progress, and neither says whether waiting for the data of an accepted read is such a wait.
      - serious

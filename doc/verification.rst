@@ -401,7 +401,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``dr9_remap_order``
      - task 1's local load fails and the first master moves it to the spare, with REPAIR_CFG.REBIND and host-written maps. The master loses its role once on an AXI error in the task's data image and once on the watchdog while its ``step_enable`` is held in the task's rebinding, and the next master redoes the step. The host polls REMAP_1 and TASK_STATE_1 throughout: REMAP_1 must name core 1 while TASK_STATE_1 is below 3 (rebound), and some polls must fall between the program load and the rebinding. Release and results follow the model
      - DR-9
-     - passes at default. Needs three cores
+     - passes at default and hetero. Needs three cores
    * - ``boot_diagnosis_incomplete``
      - core 0's ``pattern_enable`` held until BARRIER_LIMIT, the core stays halted and its task moves to the spare
      - R2-3

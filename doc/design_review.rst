@@ -55,7 +55,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A master loses its role between writing a remap entry and finishing the image reload, and the next master finds the remap done and the image torn.
      - serious
      - Remap entries are written only after reload and rebinding succeed, progress is kept per task, and a new master redoes unfinished steps. A request held by AXI backpressure counts as progress, and a read or write that waits for its answer after it was accepted does not.
-     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default and hetero, and ``boot_master_failure`` also at maximal. ``dr9_remap_order`` at default and hetero, passing: a moved task loses its first master once on an AXI error in its data image and once on the watchdog while the master's engine is held in the task's rebinding, and the host polls REMAP and TASK_STATE of the task throughout (211 and 323 polls on revision ecc74a7, 38 and 150 of them inside the move). REMAP must keep the old core until TASK_STATE shows the task rebound, and release and results must follow the model. A probe that forced an early remap write at the program load and, in a second run, at the data load was caught by this check and by the coordinator checker's assertion on the order of the remap write
+     - ``boot_master_failure`` (the first master, itself faulty, loses its role on an AXI error of its transfer and the next one redoes the step) and ``boot_master_stall`` (the first master's engine held by ``step_enable``, replaced by the watchdog), passing at default, maximal and hetero. ``dr9_remap_order`` at default and hetero, passing: a moved task loses its first master once on an AXI error in its data image and once on the watchdog while the master's engine is held in the task's rebinding, and the host polls REMAP and TASK_STATE of the task throughout (211 and 323 polls on revision ecc74a7, 38 and 150 of them inside the move). REMAP must keep the old core until TASK_STATE shows the task rebound, and release and results must follow the model. A probe that forced an early remap write at the program load and, in a second run, at the data load was caught by this check and by the coordinator checker's assertion on the order of the remap write
    * - DR-10
      - At boot the firewall refuses the self-test's defect-table writes, and a core whose guard declined is never loaded before foreign repair.
      - serious

@@ -397,7 +397,7 @@ The status column gives the outcome of the last full ``make test``. Where a run 
    * - ``boot_master_failure``, ``boot_master_stall``
      - the first master, with an operator fault of its own, loses its role on an error of its transfer for a moved task, and the second one redoes the step. In the second test the first master's ``step_enable`` is forced to 0 once the global phase began, the watchdog takes the role away and the next candidate redoes the foreign repair
      - DR-9
-     - ``boot_master_failure`` passes at default, maximal and hetero, ``boot_master_stall`` at default and hetero
+     - both pass at default, maximal and hetero
    * - ``dr9_remap_order``
      - task 1's local load fails and the first master moves it to the spare, with REPAIR_CFG.REBIND and host-written maps. The master loses its role once on an AXI error in the task's data image and once on the watchdog while its ``step_enable`` is held in the task's rebinding, and the next master redoes the step. The host polls REMAP_1 and TASK_STATE_1 throughout: REMAP_1 must name core 1 while TASK_STATE_1 is below 3 (rebound), and some polls must fall between the program load and the rebinding. Release and results follow the model
      - DR-9

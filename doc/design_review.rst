@@ -135,7 +135,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A core whose self-test never completes reaches the global phase with an empty or partial fault map, and foreign repair rebinds its program for faults it never found.
      - serious
      - A per-core diagnosis-complete flag is set once the fault map is written. A core without it at the barrier, also after a timeout, is set self-repair failed, held halted and its task rebound.
-     - ``boot_diagnosis_incomplete`` (``pattern_enable`` held on core 0 until BARRIER_LIMIT), passing at default and hetero. No result at maximal, where ``make test-repair`` runs it, is recorded
+     - ``boot_diagnosis_incomplete`` (``pattern_enable`` held on core 0 until BARRIER_LIMIT), passing at default, maximal and hetero
    * - R2-4
      - With MAC on units 1 to 4, a FIR loop that issues four accumulates per bundle has no twin for a faulty MAC, so every bundle splits.
      - serious
@@ -150,7 +150,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - When the class check comes before the guard, a core that lacks a class for its own task never runs its guard and cannot be master. If no core passes, for example in a one-core cluster whose guard declines, the barrier waits for a master forever.
      - serious
      - The guard runs before the class check, and any core whose guard passed can be master, preferring self-repair done and then the lowest index. With no candidate the tasks are marked unassigned, boot ends and STATUS.ERROR reports it.
-     - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), the first passing at default, minimal and hetero and the second at default and minimal, the builds that ``dv/tests/repair_tests.txt`` gives it. No result of ``boot_no_candidate`` at maximal, where ``make test-repair`` runs it, is recorded. ``r2_6_failed_master`` at default: core 0 lacks the multiplier its task needs and every other guard declines, so core 0 is elected, repairs the other cores and swaps its task, passing
+     - ``boot_no_candidate`` (every self-test held, so no core passes its guard, also the one-core build) and ``boot_all_declined`` (every ``check_pass`` forced), the first passing at the four builds and the second at default and minimal, the builds that ``dv/tests/repair_tests.txt`` gives it. ``r2_6_failed_master`` at default: core 0 lacks the multiplier its task needs and every other guard declines, so core 0 is elected, repairs the other cores and swaps its task, passing
    * - KR-1
      - Proposed change: the delayed operations of a split bundle issue with the next bundle when it leaves a capable unit idle and has no dependency on them. With the MACs of units 1 and 3 faulty, bundle A's products into r11 and r13 are delayed. r11 co-issues with bundle B and r13 issues after B, so A's older product overwrites B's add into r13.
      - serious

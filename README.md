@@ -63,7 +63,7 @@ Release 1.0 contains every feature listed above, and every unit runs at the top 
 | full boot repair of four cores with one fault each, from reset release | 200,000 cycles | 31,959 cycles (40,247 at eight cores) | `make boot-repair-cycles` |
 | 400 MHz on ASAP7 | no negative setup or hold slack at the slow and fast corners | core, minimal cluster and whole default cluster routed with no DRC violation and no negative slack at either corner | `make pnr`, `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` |
 
-The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. At the maximal build 22 of its 57 top-level runs were run again and passed, the repair list of `make test-repair` was not run again, and CI runs smoke, a random program and a random-fault program at the maximal build.
+The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. On revision 5ba2c78 all 57 top-level runs of the maximal build and all 45 runs of the repair list (`make test-repair`, 14 at the default, 7 at the minimal, 12 at the maximal and 12 at the heterogeneous build) passed as well, in 25 and 32 minutes on two cores.
 
 ## Layout
 
@@ -84,7 +84,7 @@ The test command, which CI runs, is
 make -j"$(nproc)" ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the four shipped builds and the macro build), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, smoke, a random program and a random-fault program at the heterogeneous and maximal builds, and five runs at the macro build), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Runs with the same sources and options load the simulation model that the first of them compiled (`build/tb/models`), except at the maximal build, where every run compiles its own, and `jtag_openocd`, which compiles the model with its remote-bitbang server. Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
+It runs `lint` (Verilator -Wall and slang on the four shipped builds and the macro build), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, smoke, a random program and a random-fault program at the heterogeneous and maximal builds, and five runs at the macro build), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test, or its recorded proof). Runs with the same sources and options load the simulation model that the first of them compiled (`build/tb/models`), except `jtag_openocd`, which compiles its own because its build holds C sources. At the maximal build the simulator has also been seen to compile again at every run. Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
 
 Outside CI:
 

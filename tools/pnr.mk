@@ -58,7 +58,7 @@ $(foreach block,$(PNR_BLOCKS),$(eval $(call pnr_block,$(block))))
 GATE_BUILD := $(BUILD)/gate
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM_FLAGS := -nospecify
+GATE_SIM_FLAGS = $(SIM_NO_SPECIFY)
 
 $(GATE_BUILD)/netlist.f: $(BUILD)/syn/pg_cluster.v
 	@mkdir -p $(@D)

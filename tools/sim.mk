@@ -12,3 +12,6 @@ SIM_COMMAND := poppy
 sim_run = poppy sim $(foreach list,$(1),-f $(list)) --timescale 1ns/1ps --top $(2) --seed $(3) $(4) \
   $(if $(5),--two-state=random:$(3) --two-state-module $(5)) $(if $(6),--cache $(6))
 SIM_BUILD_ERROR_PATTERN := ^([^ ]+:[0-9]+|poppy): error:
+
+# specify blocks of cell models off
+SIM_NO_SPECIFY := -nospecify

@@ -48,6 +48,6 @@ selftest-topoff-boot: $(BUILD)/syn/pg_shifter.v $(DIAGNOSIS_PATTERNS)
 	$(DIAGNOSIS_PYTHON) dv/diagnosis/topoff_fault.py --liberty $(DIAGNOSIS_LIBERTY) --netlist $(BUILD)/syn/pg_shifter.v \
 	  --patterns $(DIAGNOSIS_PATTERNS) --cells $(TOPOFF_FAULT_CELLS) --out $(TOPOFF_FAULT_BUILD)
 	@if $(call sim_run,$(DV_TB_F) $(DV_RTL_F) $(TOPOFF_FAULT_BUILD)/files.f,$(DV_TOP),1,$(DV_DEFINES_default) \
-	  +define+PG_TOPOFF_FAULT -nospecify +TEST=selftest_topoff +SEED=1,,$(TOPOFF_FAULT_BUILD)/models) \
+	  +define+PG_TOPOFF_FAULT $(SIM_NO_SPECIFY) +TEST=selftest_topoff +SEED=1,,$(TOPOFF_FAULT_BUILD)/models) \
 	  > $(TOPOFF_FAULT_BUILD)/run.log 2>&1; then tail -n 3 $(TOPOFF_FAULT_BUILD)/run.log; \
 	  else tail -n 30 $(TOPOFF_FAULT_BUILD)/run.log; exit 1; fi

@@ -8,49 +8,39 @@ UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
 UNIT_TOP_lsu := lsu_unit_tb
-# the data TCM banks on the simulation models of the ASAP7 macros, through the RAM wrapper's macro branch
-UNIT_LIST_lsu_macro := $(UNIT_LIST_lsu)
-UNIT_TOP_lsu_macro := lsu_unit_tb
-UNIT_ARGS_lsu_macro := +define+PG_ASAP7_MACROS
 UNIT_LIST_exec := dv/unit/exec/exec_unit.f
 UNIT_TOP_exec := exec_unit_tb
 UNIT_LIST_capture := dv/unit/exec/exec_capture.f
 UNIT_TOP_capture := exec_capture_tb
 UNIT_LIST_selftest := dv/unit/selftest/selftest_unit.f
 UNIT_TOP_selftest := selftest_unit_tb
-UNIT_LIST_selftest2 := $(UNIT_LIST_selftest)
-UNIT_TOP_selftest2 := selftest_unit_tb
-UNIT_ARGS_selftest2 := -G NumUnits=2
-UNIT_LIST_selftest8 := $(UNIT_LIST_selftest)
-UNIT_TOP_selftest8 := selftest_unit_tb
-UNIT_ARGS_selftest8 := -G NumUnits=8
-# a mix whose unit 3 has a shifter and a multiplier but no ALU (units 0 to 3: 7, 5, 3, 6)
-UNIT_LIST_selftestmix := $(UNIT_LIST_selftest)
-UNIT_TOP_selftestmix := selftest_unit_tb
-UNIT_ARGS_selftestmix := -G NumUnits=4 -G Mix=24\'hCEF
 UNIT_LIST_xbar := dv/unit/xbar/xbar_unit.f
 UNIT_TOP_xbar := pg_xbar_tb
-UNIT_LIST_xbar8 := $(UNIT_LIST_xbar)
-UNIT_TOP_xbar8 := pg_xbar_tb
-UNIT_ARGS_xbar8 := -G NUM_CORES=8
 UNIT_LIST_coord := dv/unit/coord/coord_unit.f
 UNIT_TOP_coord := coord_unit_tb
-UNIT_LIST_coord1 := $(UNIT_LIST_coord)
-UNIT_TOP_coord1 := coord_unit_tb
-UNIT_ARGS_coord1 := -G NC=1
-UNIT_LIST_coord8 := $(UNIT_LIST_coord)
-UNIT_TOP_coord8 := coord_unit_tb
-UNIT_ARGS_coord8 := -G NC=8
 UNIT_LIST_xfer := dv/unit/xfer/xfer_unit.f
 UNIT_TOP_xfer := xfer_unit_tb
 UNIT_LIST_irq := dv/unit/irq/irq_unit.f
 UNIT_TOP_irq := irq_unit_tb
-UNIT_LIST_irq1 := $(UNIT_LIST_irq)
-UNIT_TOP_irq1 := irq_unit_tb
-UNIT_ARGS_irq1 := -G NUM_CORES=1
-UNIT_LIST_irq8 := $(UNIT_LIST_irq)
-UNIT_TOP_irq8 := irq_unit_tb
-UNIT_ARGS_irq8 := -G NUM_CORES=8
+
+# another build of a testbench: run name, testbench, arguments
+define unit_variant
+UNIT_LIST_$(1) := $$(UNIT_LIST_$(2))
+UNIT_TOP_$(1) := $$(UNIT_TOP_$(2))
+UNIT_ARGS_$(1) := $(3)
+endef
+
+# the data TCM banks on the simulation models of the ASAP7 macros, through the RAM wrapper's macro branch
+$(eval $(call unit_variant,lsu_macro,lsu,+define+PG_ASAP7_MACROS))
+$(eval $(call unit_variant,selftest2,selftest,-G NumUnits=2))
+$(eval $(call unit_variant,selftest8,selftest,-G NumUnits=8))
+# a mix whose unit 3 has a shifter and a multiplier but no ALU (units 0 to 3: 7, 5, 3, 6)
+$(eval $(call unit_variant,selftestmix,selftest,-G NumUnits=4 -G Mix=24\'hCEF))
+$(eval $(call unit_variant,xbar8,xbar,-G NUM_CORES=8))
+$(eval $(call unit_variant,coord1,coord,-G NC=1))
+$(eval $(call unit_variant,coord8,coord,-G NC=8))
+$(eval $(call unit_variant,irq1,irq,-G NUM_CORES=1))
+$(eval $(call unit_variant,irq8,irq,-G NUM_CORES=8))
 
 # the rebinding engine, one build per unit count; run engineN-1 is NUM_UNITS=N
 UNIT_ENGINE_UNITS := 2 3 4 5 6 7 8
@@ -80,8 +70,7 @@ unit: $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(run).result)
 
 $(UNIT_BUILD)/%.result: dv-force
 	@mkdir -p $(@D)
-	@n=$(call unit_name,$*); s=$(call unit_seed,$*); \
-	if timeout 900 $(call sim_run,$(UNIT_LIST_$(call unit_name,$*)),$(UNIT_TOP_$(call unit_name,$*)),$(call unit_seed,$*),+seed=$(call unit_seed,$*) $(UNIT_ARGS_$(call unit_name,$*))) \
+	@if timeout 900 $(call sim_run,$(UNIT_LIST_$(call unit_name,$*)),$(UNIT_TOP_$(call unit_name,$*)),$(call unit_seed,$*),+seed=$(call unit_seed,$*) $(UNIT_ARGS_$(call unit_name,$*))) \
 	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
 	@echo "unit $*: $$(cat $@)"
 

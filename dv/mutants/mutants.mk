@@ -4,7 +4,8 @@
 .PHONY: mutants mutants-ci mutants-proofs mutants-proofs-stale mutants-stale mutants-pick
 
 MUTANT_JOBS ?= 2
-mutant_run = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
+mutant_script = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py
+mutant_run = $(mutant_script) run --jobs $(MUTANT_JOBS)
 
 # every row of the table, proofs included
 mutants:
@@ -26,7 +27,7 @@ endif
 
 $(MUTANT_PROOF_OUTCOMES)/%.outcome: dv-force
 	@rm -f $@
-	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \
+	@$(mutant_script) one $* \
 	  --outcomes $(MUTANT_PROOF_OUTCOMES)
 
 mutants-proofs mutants-proofs-stale: $(foreach row,$(MUTANT_PROOF_ROWS),$(MUTANT_PROOF_OUTCOMES)/$(row).outcome)
@@ -39,7 +40,7 @@ mutants-stale:
 
 # the cheapest catching test of each row in ROWS, from its unit's list in units.tsv, kept in the table
 mutants-pick:
-	SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py pick $(ROWS)
+	$(mutant_script) pick $(ROWS)
 
 # the rows of the units marked in units.tsv: one make target a row, so that they share make's job
 # slots with the other runs, and then one step that writes the table
@@ -52,7 +53,7 @@ MUTANT_CI_LONG := $(foreach row,$(shell python3 dv/mutants/mutants.py list --lon
 
 $(MUTANT_OUTCOMES)/%.outcome: dv-force | mutants-stale
 	@rm -f $@
-	@SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py one $* \
+	@$(mutant_script) one $* \
 	  --outcomes $(MUTANT_OUTCOMES) --recorded-proofs
 
 # the catching tests on the tree without a mutant: a kill counts only where its test passes there

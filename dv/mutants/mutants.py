@@ -563,11 +563,17 @@ def attempt(row, timeout, pattern, proof, cpu=True):
     return outcome
 
 
-def pick(selected, tests, timeout):
-    """Runs each row against candidate tests, cheapest first, and keeps the first that kills it."""
+def build_error_pattern():
     pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
     if not pattern:
         print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
+    return pattern
+
+
+def pick(selected, tests, timeout):
+    """Runs each row against candidate tests, cheapest first, and keeps the first that kills it."""
+    pattern = build_error_pattern()
+    if not pattern:
         return 2
     rows = read_table()
     table = units()
@@ -744,17 +750,24 @@ def checked_waivers(rows):
     return True
 
 
-def run(selected, timeout, run_all, jobs, recorded_proofs):
-    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
-    if not pattern:
-        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
-        return 2
-    rows = read_table()
+def checked_selection(rows, selected, run_all):
+    """The selected rows, or none where no row is selected or too many rows are waived."""
     chosen = selection(rows, selected, run_all)
     if not chosen:
         print("no rows selected")
-        return 2
+        return []
     if not checked_waivers(rows):
+        return []
+    return chosen
+
+
+def run(selected, timeout, run_all, jobs, recorded_proofs):
+    pattern = build_error_pattern()
+    if not pattern:
+        return 2
+    rows = read_table()
+    chosen = checked_selection(rows, selected, run_all)
+    if not chosen:
         return 2
 
     proven = proofs()
@@ -793,9 +806,8 @@ def outcome_file(folder, row_id):
 
 def run_one(row_id, timeout, folder, recorded_proofs):
     """One row, for a make target: the outcome goes into a file, and the table is left alone."""
-    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
+    pattern = build_error_pattern()
     if not pattern:
-        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
         return 2
     rows = [row for row in read_table() if row["id"] == row_id]
     if not rows:
@@ -837,11 +849,8 @@ def checked_kill(outcome, build):
 def record(selected, run_all, folder, build):
     """Collects the outcome files of the selected rows into the table; a missing one is no verdict."""
     rows = read_table()
-    chosen = selection(rows, selected, run_all)
+    chosen = checked_selection(rows, selected, run_all)
     if not chosen:
-        print("no rows selected")
-        return 2
-    if not checked_waivers(rows):
         return 2
     outcomes = []
     for row in chosen:

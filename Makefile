@@ -1,5 +1,3 @@
-# top-level build and check targets; tool invocations live in tools/
-
 BUILD ?= build
 RTL_F := rtl/pg_cluster.f
 TOP := pg_cluster
@@ -52,7 +50,6 @@ elab-%:
 	$(ELAB_CHECK) --top $(TOP) $(foreach p,$(PARAMS_$*),-G $(p)) -f $(RTL_F) \
 	  > $(BUILD)/elab/elab_$*.log 2>&1 || { cat $(BUILD)/elab/elab_$*.log; exit 1; }
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
-
 
 clean:
 	rm -rf $(BUILD)

@@ -1,12 +1,9 @@
-# line and branch coverage of rtl/ and the cover points, from top-level runs under Verilator
-
 COV_BUILD ?= $(DV_BUILD)/coverage
 COV_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.tsv
-# the four builds are minimal hetero default maximal; CI measures the first two (doc/verification.rst,
-# Coverage)
+# the four builds are minimal hetero default maximal, and CI measures the first two
 COV_CONFIGS ?= minimal hetero
-# The fault plant's mux and path forces take Verilator tens of minutes at the larger builds, so
+# the fault plant's mux and path forces take Verilator tens of minutes at the larger builds, so
 # their coverage builds carry operator forces only, and their runs plant operator faults alone.
 COV_DEFINES_hetero := +define+PG_PLANT_OPERATORS_ONLY
 COV_DEFINES_default := +define+PG_PLANT_OPERATORS_ONLY
@@ -18,7 +15,7 @@ COV_JOBS ?= 2
 COV_GROUPS ?= 8
 COV_TIMED := python3 dv/coverage/timed.py
 
-# runs of each build, chosen for what they reach within the CI time (doc/verification.rst, Coverage):
+# runs of each build, chosen for what they reach within the CI time:
 # the single core's instruction set, debug and host paths and the split MFSR at the minimal build, task
 # moves, spare and swap and a second election at the heterogeneous build, and outside CI the aborts and
 # one fault on each core at the default build and units 6 and 7 at the maximal build
@@ -51,7 +48,7 @@ $(call cov_chain,$(COV_CONFIGS))
 
 coverage-build: $(foreach config,$(COV_CONFIGS),$(COV_BUILD)/$(config)/sim)
 
-# The C++ is compiled in a step of its own, so that the memory that Verilator holds is freed
+# the C++ is compiled in a step of its own, so that the memory that Verilator holds is freed
 # first, and at -O0, because the test processes become very large functions.
 $(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt
 	@mkdir -p $(@D)

@@ -1,9 +1,7 @@
-# top-level tests: lists, configurations and run targets
-
 DV_BUILD ?= $(or $(BUILD),build)/tb
 DV_RTL_F ?= rtl/pg_cluster.f
 DV_TB_F := dv/tb/tb.f
-# The remote_bitbang server in C joins only the builds that can run jtag_openocd, because the
+# the remote_bitbang server in C joins only the builds that can run jtag_openocd, because the
 # simulator keeps no compiled model of a build with C sources, and every other run loads a kept one.
 DV_REMOTE_F := dv/tb/tb_remote.f
 DV_KNOWN := dv/known_failures.txt

@@ -1,5 +1,3 @@
-# kernel performance under single operator faults, and the boot repair time
-
 PERF_DIR := $(or $(BUILD),build)/perf
 PERF_KERNELS := fir16 fir32 fft dct
 PERF_MODES := engine delay

@@ -1,6 +1,3 @@
-# proofs and covers, one sby run each: the router at two to four units, the capability rule of
-# IF2, the engine search, the crossbar, the firewall and the debug crossing
-
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 FORMAL_UNITS := 2 3 4
 FORMAL_CHECKS := once fault order exchange accumulator bound empty modes cover

@@ -1,5 +1,3 @@
-# unit testbenches of the hardest units: file list, top, runs with seeds and parameters
-
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
 UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 lsu_macro-1 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \

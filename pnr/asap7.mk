@@ -20,7 +20,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 export MACRO_PLACE_HALO = 2 2
 
-# Hold is repaired with 15 ps to spare, because the last repair runs on the
+# hold is repaired with 15 ps to spare, because the last repair runs on the
 # global routes and the detailed routes took up to 10 ps of hold slack at the
 # fast corner from the RAM macros' data pins. The hold uncertainty covers only
 # the variation of the clock tree, so it leaves this loss to the margin.

@@ -3,7 +3,7 @@ set clock_period 2500
 set tck_period 10000
 
 # clock uncertainty
-# A hold check compares launch and capture on one clock edge, so cycle
+# a hold check compares launch and capture on one clock edge, so cycle
 # jitter cancels and, once the clock tree is built, the propagated latencies
 # carry the skew. Hold therefore keeps only 10 ps for the variation of the
 # tree's buffers that extraction does not see, while setup keeps 50 ps.
@@ -19,7 +19,7 @@ create_clock -name jtag_tck -period $tck_period [get_ports jtag_tck]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks jtag_tck]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks jtag_tck]
 
-# The logic beyond the clk ports runs on the same clock tree as the cluster,
+# the logic beyond the clk ports runs on the same clock tree as the cluster,
 # so their delays count from a virtual clock that the layout aligns with the
 # tree.
 create_clock -name clk_ports -period $clock_period
@@ -38,7 +38,7 @@ set_output_delay -clock clk_ports -max 500 $clk_outputs
 set_output_delay -clock clk_ports -min 20 $clk_outputs
 
 # probe side of the TAP
-# The probe drives TMS and TDI on the falling edge of TCK and samples TDO on
+# the probe drives TMS and TDI on the falling edge of TCK and samples TDO on
 # the rising edge, while TDO itself leaves a falling-edge register. TCK runs at
 # the fastest period of the specification, and the probe's delays are taken as
 # at most a fifth and at least a twentieth of that period.
@@ -55,7 +55,7 @@ set_output_delay -clock jtag_tck -min 500 [get_ports jtag_tdo]
 set_clock_groups -asynchronous -group [get_clocks {clk clk_ports}] -group [get_clocks jtag_tck]
 
 # resets
-# The synchronous reset reaches every register through a buffer tree that only
+# the synchronous reset reaches every register through a buffer tree that only
 # the layout builds, so it is left untimed until then. The layout lifts this
 # exception before clock tree synthesis and times the reset like any input.
 set_false_path -from [get_ports rst_n]
@@ -65,6 +65,6 @@ set_false_path -from [get_ports rst_n]
 set_false_path -from [get_ports jtag_trst_n]
 
 # interrupt lines
-# The lines are asynchronous and enter through a two-register synchronizer,
+# the lines are asynchronous and enter through a two-register synchronizer,
 # so only its first register sees them and no arrival time applies.
 set_false_path -from [get_ports irq_in*]

@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Figures of finished layouts, from the flow's metrics and the corner report.
-
-usage: pnr_report.py WORK_FOLDER...   (one folder per block, as build/pnr/pg_core)
-"""
 
 import json
 import re
@@ -12,6 +8,7 @@ from pathlib import Path
 CORNER_LINE = re.compile(
     r"corner (\w+) setup worst (-?[\d.]+) tns (-?[\d.]+) hold worst (-?[\d.]+) tns (-?[\d.]+)$")
 COUNT_LINE = re.compile(r"(cells|macros|signal nets|routed nets|wiring faults): (\d+)$")
+USAGE = "usage: pnr_report.py WORK_FOLDER...   (one folder per block, as build/pnr/pg_core)"
 
 
 class ReportError(Exception):
@@ -117,7 +114,7 @@ def failures(figures):
 
 def main(folders):
     if not folders:
-        print(__doc__.strip().splitlines()[-1])
+        print(USAGE)
         return 2
     failed = False
     for folder in folders:

@@ -1,28 +1,4 @@
 #!/usr/bin/env python3
-"""Draw and run one-line RTL mutants.
-
-draw: picks lines with shuf (fixed random source) across the units, half of
-them in control logic, applies one operator from a fixed list, and appends
-the rows to mutants.tsv. Existing rows are never rewritten. --files limits the
-draw to named files, and --since REV to the lines of those files changed since
-REV. A new row's test is the first catching test of its unit.
-
-run: applies each selected row to a copy of the repository under the build
-folder and runs the row's test there, one make target, several rows at once.
-A row is killed when the run fails for any reason but a build error
-(SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock time-out; the cycle
-watchdog of the testbench is a kill. Rows listed in proofs.tsv are checked by a
-sequential equivalence proof instead of their test, and with --recorded-proofs
-a proof recorded under the same key is not run again. The outcome goes into
-the note column, ahead of any "; waived ..." text.
-
-pick: runs a row against the catching tests of its unit in order, cheapest
-first, and keeps the first test that kills it in the row.
-
-stale: lists the proof rows whose recorded key no longer matches, with the
-time of each one's last proof. depends: lists the proof rows whose key a change
-of the named files changes.
-"""
 
 import argparse
 import contextlib

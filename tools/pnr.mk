@@ -1,11 +1,9 @@
-# place and route under the stock OpenROAD flow scripts, run by laypnr
-
 PNR_EXE := $(shell command -v laypnr)
 PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-# The whole default cluster takes an hour on four threads and 10 GB of memory,
+# the whole default cluster takes an hour on four threads and 10 GB of memory,
 # so the cluster is laid out at the minimal build, synthesized by the same
 # recipe in a folder of its own. PNR_CLUSTER_BUILD=default takes the whole
 # cluster, which also reads pnr/pg_cluster/default.mk.
@@ -22,10 +20,9 @@ pnr-force:
 $(BUILD)/%/syn/pg_cluster.v: pnr-force
 	$(MAKE) BUILD=$(BUILD)/$* SYNTH_PARAMS_pg_cluster="$(foreach p,$(PARAMS_$*),-G $(p))" $@
 
-# Port delays count from virtual clocks, which follow the clock tree from the
+# port delays count from virtual clocks, which follow the clock tree from the
 # placement on: the hook sets this in the placed design that the later steps
 # read. A second hook checks the routed wires for opens before the final report.
-#
 # A new netlist starts the flow over: every later stage of the old one is
 # removed, because the flow is told that its synthesis results are up to date.
 # The flow's GDS merge depends on its phony check-klayout, which would merge
@@ -81,7 +78,7 @@ EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o557757
 EQ_FILES_pg_cluster := $(RTL_F)
 EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_$(PNR_CLUSTER_BUILD)),-G $(p))
 
-# The core's proof is guided by the inner stages of its synthesis. The recipe of
+# the core's proof is guided by the inner stages of its synthesis. The recipe of
 # make synth-core runs again with --stages in a folder of its own, and its
 # netlist must equal the one that was laid out, byte for byte.
 EQ_HINTS := pg_core

@@ -1,9 +1,7 @@
-# simulator command lines used by dv/dv.mk
-
 SIM_COMMAND := poppy
 
 # $(call sim_run,FILE_LISTS,TOP,SEED,DEFINES_AND_PLUSARGS,RANDOM_INIT_MODULE,MODEL_FOLDER)
-# With RANDOM_INIT_MODULE set, that module and everything below it start from random two-state values.
+# with RANDOM_INIT_MODULE set, that module and everything below it start from random two-state values.
 # With MODEL_FOLDER set, the compiled model is kept there, and a later run with the same sources, defines
 # and options loads it instead of compiling again. Plusargs and the seed are not part of the model. The
 # simulator checks the sources before it loads a kept model and writes a new one by renaming, so runs

@@ -1,5 +1,3 @@
-# synthesis of one core and of the whole cluster at the default build, timed at the ASAP7 slow corner
-
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS := \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -9,7 +7,7 @@ ASAP7_SLOW_LIBS := \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
-# Kept out of mapping besides the flow's own list: AND-OR and OR-AND cells that this library makes
+# kept out of mapping besides the flow's own list: AND-OR and OR-AND cells that this library makes
 # smaller than the cells of the functions they stand in for (AO32x1 against AO22x1, AO332x1 against
 # AO222x2 and AO322x2, OA331x1 with no OA321 at all). Given them, the mapper covered smaller
 # functions with tied inputs (.A2(n) and .A3(n) on one AND term, 31% of a core's cells), which carry

@@ -21,8 +21,8 @@ FORMAL_SBY_firewall := pg_firewall.sby
 FORMAL_SBY_debug := pg_debug.sby
 
 formal_group = $(firstword $(subst _, ,$(1)))
-formal_sby = $(if $(filter router%,$(1)),dv/formal/pg_router_$(patsubst router%,%,$(call formal_group,$(1))).sby,dv/formal/$(FORMAL_SBY_$(call formal_group,$(1))))
-formal_task = $(if $(filter router%,$(1)),$(lastword $(subst _, ,$(1))),$(patsubst $(call formal_group,$(1))_%,%,$(1)))
+formal_sby = $(if $(filter router%,$(1)),dv/formal/pg_router.sby,dv/formal/$(FORMAL_SBY_$(call formal_group,$(1))))
+formal_task = $(if $(filter router%,$(1)),u$(patsubst router%,%,$(1)),$(patsubst $(call formal_group,$(1))_%,%,$(1)))
 
 .PHONY: formal
 formal: $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result)

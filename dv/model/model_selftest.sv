@@ -672,7 +672,7 @@ module model_selftest;
     check("still running", m.running[0], 1);
   endfunction
 
-  // Runs one bundle followed by a halt, with the vector base on a second halt.
+  // one bundle followed by a halt, with the vector base on a second halt
   function automatic void expect_illegal(string name, int units, int registers, logic [191:0] ops, bundle_t bundle,
                                          bit illegal);
     fresh(1, units, registers, ops);

@@ -35,7 +35,7 @@ package pg_model_pkg;
   localparam int RESP_SLVERR = 2;
   localparam int RESP_DECERR = 3;
 
-  // Value returned by MFSR for the cycle counter and by register block reads that
+  // value returned by MFSR for the cycle counter and by register block reads that
   // are not modelled. Every such value is marked unknown and must not be compared.
   localparam bit [31:0] UNKNOWN_VALUE = 32'h5A5A_5A5A;
 
@@ -271,7 +271,7 @@ package pg_model_pkg;
     bit boot_done;
     bit boot_error;
 
-    // Set when a value that the model cannot know (cycle counter, unmodelled register)
+    // set when a value that the model cannot know (cycle counter, unmodelled register)
     // reaches memory, control flow or a predicate guard. Later results of that core
     // are then not comparable.
     bit inexact[MAX_CORES];
@@ -810,7 +810,7 @@ package pg_model_pkg;
     endfunction
 
     // cluster address map
-    // The initiator is a core index for a core's load-store or transfer port and -1
+    // the initiator is a core index for a core's load-store or transfer port and -1
     // for the coordinator, which has no own-TCM alias.
     function int cluster_read32(int initiator, bit [31:0] addr, output bit [31:0] data, output bit unknown);
       int target;
@@ -853,7 +853,7 @@ package pg_model_pkg;
       return RESP_DECERR;
     endfunction
 
-    // Writes one word with byte strobes. The AXI ID is the initiator's, and only
+    // writes one word with byte strobes. The AXI ID is the initiator's, and only
     // writes to external memory use it.
     function int cluster_write(int initiator, int axi_id, bit [31:0] addr, bit [31:0] data, bit [3:0] strobes);
       int target;
@@ -887,7 +887,7 @@ package pg_model_pkg;
       if (addr >= ADDR_PTCM_BASE && addr < ADDR_CSR_BASE) begin
         target = int'((addr - ADDR_PTCM_BASE) >> WINDOW_SHIFT);
         if (target >= num_cores || offset >= 32'(PTCM_DEPTH * BUNDLE_STRIDE)) return RESP_DECERR;
-        // A single word never completes a bundle half, so the write is refused.
+        // a single word never completes a bundle half, so the write is refused.
         return RESP_SLVERR;
       end
       if (addr >= ADDR_CSR_BASE && addr < ADDR_CSR_BASE + CSR_BYTES) begin
@@ -924,7 +924,7 @@ package pg_model_pkg;
       void'(reg_write(offset, data, 4'b1111));
     endfunction
 
-    // Returns the register value, with unknown set for registers the model does not keep.
+    // returns the register value, with unknown set for registers the model does not keep.
     function bit [31:0] reg_read(int offset, output bit unknown);
       int index;
       int word;
@@ -981,7 +981,7 @@ package pg_model_pkg;
       return '0;
     endfunction
 
-    // Returns 0 when the write reaches a register the model does not keep.
+    // returns 0 when the write reaches a register the model does not keep.
     function bit reg_write(int offset, bit [31:0] data, bit [3:0] strobes);
       bit [31:0] mask;
       int index;
@@ -1055,7 +1055,7 @@ package pg_model_pkg;
     endfunction
 
     // legality
-    // Returns an empty string for a legal bundle, otherwise the first reason found.
+    // returns an empty string for a legal bundle, otherwise the first reason found.
     function string check_bundle(int core, bundle_t bundle);
       bit reg_written[64];
       bit pred_written[8];
@@ -1253,7 +1253,7 @@ package pg_model_pkg;
       boot_done = 1'b1;
     endfunction
 
-    // The transfer controller's chain is modelled as plain 16-byte beat copies,
+    // the transfer controller's chain is modelled as plain 16-byte beat copies,
     // program image first. The first failing beat stops the chain.
     protected function bit load_task(int task_index, int core);
       bit [31:0] prog_addr;

@@ -257,7 +257,7 @@ module tb_top;
       .jtag_tdo(jtag_tdo)
   );
 
-  // The plant, the monitors and the backdoor reach nets of the RTL hierarchy. At gate level
+  // the plant, the monitors and the backdoor reach nets of the RTL hierarchy. At gate level
   // the backdoor goes to the RAM macros, and the rest is left out.
 `ifdef PG_GATE_LEVEL
   `include "pg_gate_backdoor.svh"

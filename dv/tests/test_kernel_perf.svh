@@ -1,10 +1,3 @@
-  // Kernel performance under single operator faults (+KERNEL=fir16, fir32, fft or dct).
-  // +PERF_MODE=engine boots with REPAIR_CFG.REBIND and the router in reroute-and-split mode,
-  // +PERF_MODE=delay boots without rebinding and the router in delay-only mode. Every case is
-  // one faulty operator that has a healthy twin of its class in the core; the cores take one
-  // case each per boot. Rows go to +PERF_OUT as tab-separated text. In engine mode the bundles
-  // that split under some fault go to +PERF_BUNDLES, and ENGINE_MARKED of every case must
-  // equal the count of those bundles.
   typedef struct {
     int unit;
     int operator_index;
@@ -110,6 +103,11 @@
               added, fallback, unmarked, reroutes, marked, verdict);
   endtask
 
+  // engine mode boots with REPAIR_CFG.REBIND and the router in reroute-and-split mode, delay mode
+  // without rebinding and the router in delay-only mode. Every case is one faulty operator that
+  // has a healthy twin of its class in the core, and the cores take one case each per boot. In
+  // engine mode ENGINE_MARKED of every case must equal the count of bundles that split under
+  // some fault.
   task automatic test_kernel_perf();
     string kernel;
     string mode;

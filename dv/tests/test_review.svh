@@ -36,7 +36,7 @@
   localparam int REVIEW_KIND_MUL = 1;
   localparam int REVIEW_KIND_LOAD = 2;
 
-  // The review cases reach the host port and the shared boot and compare steps through one
+  // the review cases reach the host port and the shared boot and compare steps through one
   // process. A simulator that inlines every task at its call then holds one copy of each.
   localparam int REVIEW_REG_READ = 0;
   localparam int REVIEW_REG_WRITE = 1;
@@ -128,7 +128,7 @@
     return prog.size();
   endfunction
 
-  // Stores the stage number, then polls the flag word until the host raises it to the stage.
+  // stores the stage number, then polls the flag word until the host raises it to the stage.
   // The load, compare and branch are spaced at their latencies, so the loop never waits in
   // decode and INTERLOCK stays still while the core is parked. Returns the index of the store.
   function automatic int review_park(pg_program prog, int stage);
@@ -199,7 +199,7 @@
     endcase
   endfunction
 
-  // Decode waits of a straight run of bundles, worked out from the latency table and the
+  // decode waits of a straight run of bundles, worked out from the latency table and the
   // multi-cycle operation rule of the instruction set. Every producer counts as writing,
   // because decode cannot know a predicate that is still in flight.
   function automatic int review_interlocks(pg_program prog, int first, int last);
@@ -367,7 +367,7 @@
     prog.seal();
   endfunction
 
-  // Core 0 and core 1 share one prologue length, so both reach their race loops together.
+  // core 0 and core 1 share one prologue length, so both reach their race loops together.
   // Core 0 starts REVIEW_CORE0_LEAD bundles late and its body is one bundle shorter, so its
   // byte stores start well behind core 1's writes and gain about a cycle a trial. The faster
   // core must be the one that stores the byte: a merge that holds up the external write then
@@ -436,7 +436,7 @@
 `endif
   endtask
 
-  // Every trial word must end with the external word's upper bytes: 0x887766AA when the merge
+  // every trial word must end with the external word's upper bytes: 0x887766AA when the merge
   // wrote last and 0x88776655 when the external write did. Both must occur, or the sweep never
   // crossed the collision and the case was not tested.
   task automatic review_check_race(int base, int trials, string writer, int delays[$]);
@@ -581,7 +581,7 @@
     endcase
   endfunction
 
-  // Older producer of rd, a producer of rd predicated on pd, and readers of rd on every unit
+  // older producer of rd, a producer of rd predicated on pd, and readers of rd on every unit
   // at the older producer's latency where the layout allows. With late set the compare that
   // decides pd sits in the bundle right before the predicated producer, after an earlier
   // compare that set the opposite value. Returns the value the readers must see.
@@ -835,7 +835,7 @@
 
   // R2-4: the default operator mix and a bundle of four accumulates and two loads
 
-  // the spec's rule: ALU everywhere, SHIFT on 0 and on 2 and 3 unless load-store (the last unit
+  // the default mix: ALU everywhere, SHIFT on 0 and on 2 and 3 unless load-store (the last unit
   // too below five units), MAC on every unit
   function automatic bit [31:0] review_default_mix_word(int units);
     bit [31:0] word;
@@ -1082,7 +1082,7 @@
     return prog;
   endfunction
 
-  // Self-test is switched off, so within the record only the guard's MARKER write is expected.
+  // self-test is switched off, so within the record only the guard's MARKER write is expected.
   task automatic review_boot_with_markers();
     review_request(REVIEW_INSTALL_AND_RESET);
     review_reg_write(REVIEW_REG_REPAIR_CFG, 32'h0);
@@ -1181,7 +1181,7 @@
 
   // DR-1: the write port of a load-store unit in the issue cycle after a load
 
-  // Each case runs between two parks; the expected waits are those of the instruction set.
+  // each case runs between two parks; the expected waits are those of the instruction set.
   function automatic int review_port_case(pg_program prog, int number);
     pg_core_view view;
     int low;

@@ -1,8 +1,5 @@
 `include "pg_defs.vh"
 
-// Self-test and diagnosis of one core, with stuck values forced on the fault-plant nets.
-// The expected fault-map bits follow the diagnosis table and the effects of each fault
-// in the fault model, and the signatures come from the generated table.
 module selftest_unit_tb #(
     parameter int NumUnits = 6,
     // zero selects the default mix: an ALU and a multiply-accumulate everywhere, shifters on unit 0
@@ -242,7 +239,8 @@ module selftest_unit_tb #(
     end
   end
 
-  // expected fault map, in register layout
+  // expected fault map, in register layout, from the diagnosis table and the effects of each
+  // fault in the fault model
   logic [31:0] expect_op;
   logic [31:0] expect_mux;
   logic [31:0] expect_path[8];

@@ -1,6 +1,3 @@
-  // one boot with engine repair per kernel: the faults of the run list (+KERNEL_TARGET_LIST) on
-  // cores 0, 1, ... in list order, the next core fault-free
-
   // the entry bundle issues in the third counted cycle
   localparam int SCHEDULE_ENTRY_CYCLES = 2;
   // the core reports halted in the fifth cycle after the last operation issues, or in the cycle
@@ -26,9 +23,9 @@
 
   function automatic bit bundle_has_operation(bundle_t bundle, int num_units);
     for (int unit = 0; unit < num_units; unit++) begin
-      int cls;
-      cls = f_class(bundle_get(bundle, unit));
-      if (cls != CLASS_NOP && cls != CLASS_CTRL) return 1;
+      int op_class;
+      op_class = f_class(bundle_get(bundle, unit));
+      if (op_class != CLASS_NOP && op_class != CLASS_CTRL) return 1;
     end
     return 0;
   endfunction
@@ -143,15 +140,18 @@
     int file;
     int line_number;
     cases.delete();
+
     if (!$value$plusargs("KERNEL_TARGET_LIST=%s", path)) begin
       fail("no run list given (+KERNEL_TARGET_LIST)");
       return 0;
     end
+
     file = $fopen(path, "r");
     if (file == 0) begin
       fail($sformatf("cannot open the run list %s", path));
       return 0;
     end
+
     line_number = 0;
     while (!$feof(file)) begin
       string line;
@@ -159,6 +159,7 @@
       string operator_name;
       int unit;
       int operator_index;
+
       line = "";
       if ($fgets(line, file) == 0) break;
       line_number++;
@@ -180,6 +181,7 @@
       cases.push_back('{unit, operator_index});
     end
     $fclose(file);
+
     if (cases.size() == 0) begin
       fail($sformatf("%s lists no case of %s", path, kernel));
       return 0;
@@ -192,6 +194,8 @@
     return 1;
   endfunction
 
+  // one boot with engine repair per kernel: the faults of the run list on cores 0, 1, ... in list
+  // order, the next core fault-free
   task automatic test_kernel_target(string kernel);
     perf_case_t cases[$];
     schedule_cycles_t rule;

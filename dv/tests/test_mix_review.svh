@@ -1,7 +1,3 @@
-  // Review cases of the six-MAC default mix. Every core runs a case of its own under its own
-  // single fault, so that one boot covers up to four cases, and each test boots once per
-  // setting: the router alone in either mode, and engine repair with the router in either mode.
-
   localparam int MIX_ROUTER_SPLIT = 0;
   localparam int MIX_ROUTER_DELAY = 1;
   localparam int MIX_ENGINE_SPLIT = 2;
@@ -112,11 +108,13 @@
     int wrong;
     base = `PG_ADDR_PTCM_BASE + (32'(core) << `PG_WINDOW_SHIFT);
     wrong = 0;
+
     foreach (mix_expects[core].case_bundles[entry]) begin
       int index;
       bundle_t expected;
       bit [31:0] word;
       bit [1:0] resp;
+
       index = mix_expects[core].case_bundles[entry];
       expected = mix_expects[core].rewritten.exists(index) ? mix_expects[core].rewritten[index] :
           mix_progs[core].bundles[index];
@@ -130,6 +128,7 @@
           wrong++;
         end
       end
+
       window_read(base + `PG_MARK_OFFSET + 32'(4 * index), word, resp);
       if (resp != RESP_OKAY_CODE || word !== 32'(mix_expects[core].marked.exists(index))) begin
         if (wrong < 4)
@@ -138,6 +137,7 @@
         wrong++;
       end
     end
+
     check(wrong == 0, $sformatf("%s, %s: core %0d, %0d program TCM words or marks differ from the expected rewrite",
                                 mix_expects[core].name, scenario, core, wrong));
   endtask
@@ -162,10 +162,12 @@
       image.req[3] = 1'b1;
       images.push_back(image);
     end
+
     u_plant.clear();
     fault_sets_empty(delay_only);
     for (int core = 0; core < mix_cores; core++) fault_sets[core] = mix_sets[core];
     note($sformatf("boot with %s", mix_scenario_name(scenario)));
+
     install_tasks(TABLE_ADDR);
     boot_auto <= 1'b0;
     boot_table_addr <= 32'h0;
@@ -176,12 +178,14 @@
     reg_write(`PG_REG_CTRL, 32'h2);
     model.boot_from_table(TABLE_ADDR);
     run_model();
+
     wait_boot_done(ok);
     if (!ok) return;
     mask = expected_tasks_ended();
     check(mask != 0, "model ended no task");
     wait_tasks_ended(mask, ok);
     if (!ok) return;
+
     compare_destinations();
     compare_axi_writes();
     compare_ext_memory();
@@ -238,6 +242,9 @@
     end
   endtask
 
+  // every core runs a case of its own under its own single fault, so that one boot covers up to
+  // four cases, and each test boots once per setting: the router alone in either mode, and engine
+  // repair with the router in either mode
   task automatic mix_run_all(string test);
     longint unsigned start;
     for (int scenario = MIX_ROUTER_SPLIT; scenario <= MIX_ENGINE_DELAY; scenario++) begin

@@ -190,6 +190,7 @@ package pg_kernel_pkg;
         end
         if ((early_reads & late_writes) == 0) start = candidate;
       end
+
       if (start < 0) begin
         for (int phase = 0; phase < body; phase++) begin
           bit [63:0] reads;
@@ -211,6 +212,7 @@ package pg_kernel_pkg;
         end
         $fatal(1, "%s: no loop start keeps the program convention", loop.name);
       end
+
       count = (steady_last - start + 1) / body;
       if (count < 2) $fatal(1, "%s: %0d loop passes, too few iterations", loop.name, count);
       for (int abs_time = start + body; abs_time < start + count * body; abs_time++)
@@ -239,16 +241,16 @@ package pg_kernel_pkg;
       report.count = count;
       report.bound = loop.bound;
       report.slots = body * num_units;
-      for (int cls = 0; cls < 6; cls++) report.ops_per_class[cls] = 0;
+      for (int op_class = 0; op_class < 6; op_class++) report.ops_per_class[op_class] = 0;
       report.full = 0;
       for (int index = report.body_start; index < report.body_start + body; index++) begin
         int used;
         used = 0;
         for (int unit = 0; unit < num_units; unit++) begin
-          int cls;
-          cls = f_class(bundle_get(prog.bundles[index], unit));
-          if (cls < 6) report.ops_per_class[cls]++;
-          if (cls != CLASS_NOP) used++;
+          int op_class;
+          op_class = f_class(bundle_get(prog.bundles[index], unit));
+          if (op_class < 6) report.ops_per_class[op_class]++;
+          if (op_class != CLASS_NOP) used++;
         end
         if (used == num_units) report.full++;
       end
@@ -329,6 +331,7 @@ package pg_kernel_pkg;
     int loop_start;
     int loop_count;
     int executed;
+
     for (int r = 0; r < 64; r++) ready[r] = 0;
     for (int unit = 0; unit < 8; unit++) load_unit_cycle[unit] = -10;
     cycle = 0;
@@ -338,6 +341,7 @@ package pg_kernel_pkg;
     loop_start = -1;
     loop_count = 0;
     executed = 0;
+
     while (executed < max_bundles) begin
       bundle_t bundle;
       int need;
@@ -358,6 +362,7 @@ package pg_kernel_pkg;
       end
       waits += need - cycle;
       cycle = need;
+
       for (int unit = 0; unit < prog.view.num_units; unit++) begin
         slot_t op;
         int reads[$];
@@ -373,6 +378,7 @@ package pg_kernel_pkg;
           loop_count = f_loop_count(op);
         end
       end
+
       executed++;
       cycle++;
       if (halt) break;
@@ -393,8 +399,8 @@ package pg_kernel_pkg;
     int operator_index;
   } operator_fault_t;
 
-  function automatic int class_operator(int cls);
-    case (cls)
+  function automatic int class_operator(int op_class);
+    case (op_class)
       CLASS_ALU: return OPS_ALU;
       CLASS_SHIFT: return OPS_SHIFT;
       CLASS_MAC: return OPS_MAC;
@@ -430,10 +436,10 @@ package pg_kernel_pkg;
 
   // conditions 1 and 2 of the capability rule
   function automatic bit can_stay(pg_core_view view, slot_t op, int unit, operator_fault_t fault);
-    int cls;
-    cls = f_class(op);
-    if (!view.capable(unit, cls)) return 0;
-    return !(unit == fault.unit && class_operator(cls) == fault.operator_index);
+    int op_class;
+    op_class = f_class(op);
+    if (!view.capable(unit, op_class)) return 0;
+    return !(unit == fault.unit && class_operator(op_class) == fault.operator_index);
   endfunction
 
   // conditions 1, 2 and 4, with loaded holding the load-store units that issued a load in the

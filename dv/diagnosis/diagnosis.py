@@ -528,6 +528,16 @@ def _mac_result(code, fn, shamt, accumulate, product):
     return product, 0
 
 
+@numba.njit(cache=True)
+def _mac_inputs(code, fn, shamt, a, product):
+    """The term, clear, subtract and signed-term inputs of the accumulate cone for one pattern."""
+    if code == MAC_ACCWR:
+        return a, 1, 0, 1
+    if code == MAC_ACCRD:
+        return ((np.int64(1) << (shamt - 1)) if (fn & 1) and shamt != 0 else np.int64(0)), 0, 0, 0
+    return product, (1 if code == MAC_MACZ else 0), (1 if code == MAC_MSU else 0), (0 if fn & 4 else 1)
+
+
 def _mac_chain(ops, c_locs, c, fault_line, fault_mask, fault_model, netlist, ppi, ppo, code, fn, shamt, a, load,
                t_load, product, base, values):
     """Steps the MAC session; returns the MISR after the base patterns and after all patterns, and writes
@@ -537,16 +547,7 @@ def _mac_chain(ops, c_locs, c, fault_line, fault_mask, fault_model, netlist, ppi
     state_base = np.int64(0)
     for j in range(len(code)):
         t_in = t_load[j] if load[j] else t
-        if code[j] == MAC_ACCWR:
-            term, clear, subtract, term_signed = a[j], 1, 0, 1
-        elif code[j] == MAC_ACCRD:
-            term = (np.int64(1) << (shamt[j] - 1)) if (fn[j] & 1) and shamt[j] != 0 else np.int64(0)
-            clear, subtract, term_signed = 0, 0, 0
-        else:
-            term = product[j]
-            clear = 1 if code[j] == MAC_MACZ else 0
-            subtract = 1 if code[j] == MAC_MSU else 0
-            term_signed = 0 if fn[j] & 4 else 1
+        term, clear, subtract, term_signed = _mac_inputs(code[j], fn[j], shamt[j], a[j], product[j])
         if netlist:
             for bit in range(40):
                 c[c_locs[ppi[bit]], 0, 0] = 255 if (t_in >> bit) & 1 else 0
@@ -639,16 +640,7 @@ def _mac_chain_lanes(ops, c_locs, c, fault_start, fault_lane, fault_model, lanes
     for j in range(len(code)):
         for lane in range(lanes):
             t_in = t_load[j] if load[j] else t[lane]
-            if code[j] == MAC_ACCWR:
-                term, clear, subtract, term_signed = a[j], 1, 0, 1
-            elif code[j] == MAC_ACCRD:
-                term = (np.int64(1) << (shamt[j] - 1)) if (fn[j] & 1) and shamt[j] != 0 else np.int64(0)
-                clear, subtract, term_signed = 0, 0, 0
-            else:
-                term = products[lane, j]
-                clear = 1 if code[j] == MAC_MACZ else 0
-                subtract = 1 if code[j] == MAC_MSU else 0
-                term_signed = 0 if fn[j] & 4 else 1
+            term, clear, subtract, term_signed = _mac_inputs(code[j], fn[j], shamt[j], a[j], products[lane, j])
             for bit in range(40):
                 inputs[bit, lane] = (t_in >> bit) & 1
             inputs[40, lane] = clear
@@ -996,13 +988,18 @@ def operator_netlists(args):
     return {'ALU': args.alu, 'shifter': args.shifter, 'MAC': args.mac}
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+def operator_arguments(parser, patterns_help=None):
+    """The Liberty files, the three operator netlists and the pattern listing."""
     parser.add_argument('--liberty', nargs='+', required=True)
     parser.add_argument('--alu', required=True)
     parser.add_argument('--shifter', required=True)
     parser.add_argument('--mac', required=True)
-    parser.add_argument('--patterns', required=True)
+    parser.add_argument('--patterns', required=True, help=patterns_help)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    operator_arguments(parser)
     parser.add_argument('--report', required=True)
     parser.add_argument('--target', type=float, default=98.0)
     parser.add_argument('--jobs', type=int, default=1, help='parallel fault simulation processes')

@@ -418,11 +418,7 @@ def sat_pattern(name, values, how):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument('--liberty', nargs='+', required=True)
-    parser.add_argument('--alu', required=True)
-    parser.add_argument('--shifter', required=True)
-    parser.add_argument('--mac', required=True)
-    parser.add_argument('--patterns', required=True, help="the signature generator's pattern listing")
+    d.operator_arguments(parser, "the signature generator's pattern listing")
     parser.add_argument('--table', required=True, help='the top-off table to write')
     parser.add_argument('--pool', type=int, default=32768, help='candidate patterns per operator')
     parser.add_argument('--seed', default='pergola-topoff-1')
@@ -432,7 +428,7 @@ def main():
     args = parser.parse_args()
 
     sessions = d.read_patterns(args.patterns)
-    netlists = {'ALU': args.alu, 'shifter': args.shifter, 'MAC': args.mac}
+    netlists = d.operator_netlists(args)
     tables, comments, log = [], [], []
     for name, session, draw in OPERATORS:
         if args.only and name not in args.only:

@@ -1,6 +1,3 @@
-# proofs and covers, one sby run each: the router at two to four units, the capability rule of
-# IF2, the engine search, the crossbar, the firewall and the debug crossing
-
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 FORMAL_UNITS := 2 3 4
 FORMAL_CHECKS := once fault order exchange accumulator bound empty modes cover
@@ -24,8 +21,8 @@ FORMAL_SBY_firewall := pg_firewall.sby
 FORMAL_SBY_debug := pg_debug.sby
 
 formal_group = $(firstword $(subst _, ,$(1)))
-formal_sby = $(if $(filter router%,$(1)),dv/formal/pg_router_$(patsubst router%,%,$(call formal_group,$(1))).sby,dv/formal/$(FORMAL_SBY_$(call formal_group,$(1))))
-formal_task = $(if $(filter router%,$(1)),$(lastword $(subst _, ,$(1))),$(patsubst $(call formal_group,$(1))_%,%,$(1)))
+formal_sby = $(if $(filter router%,$(1)),dv/formal/pg_router.sby,dv/formal/$(FORMAL_SBY_$(call formal_group,$(1))))
+formal_task = $(if $(filter router%,$(1)),u$(patsubst router%,%,$(1)),$(patsubst $(call formal_group,$(1))_%,%,$(1)))
 
 .PHONY: formal
 formal: $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result)

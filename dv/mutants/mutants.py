@@ -1,28 +1,4 @@
 #!/usr/bin/env python3
-"""Draw and run one-line RTL mutants.
-
-draw: picks lines with shuf (fixed random source) across the units, half of
-them in control logic, applies one operator from a fixed list, and appends
-the rows to mutants.tsv. Existing rows are never rewritten. --files limits the
-draw to named files, and --since REV to the lines of those files changed since
-REV. A new row's test is the first catching test of its unit.
-
-run: applies each selected row to a copy of the repository under the build
-folder and runs the row's test there, one make target, several rows at once.
-A row is killed when the run fails for any reason but a build error
-(SIM_BUILD_ERROR_PATTERN in the run's log) or a wall-clock time-out; the cycle
-watchdog of the testbench is a kill. Rows listed in proofs.tsv are checked by a
-sequential equivalence proof instead of their test, and with --recorded-proofs
-a proof recorded under the same key is not run again. The outcome goes into
-the note column, ahead of any "; waived ..." text.
-
-pick: runs a row against the catching tests of its unit in order, cheapest
-first, and keeps the first test that kills it in the row.
-
-stale: lists the proof rows whose recorded key no longer matches, with the
-time of each one's last proof. depends: lists the proof rows whose key a change
-of the named files changes.
-"""
 
 import argparse
 import contextlib
@@ -563,11 +539,17 @@ def attempt(row, timeout, pattern, proof, cpu=True):
     return outcome
 
 
-def pick(selected, tests, timeout):
-    """Runs each row against candidate tests, cheapest first, and keeps the first that kills it."""
+def build_error_pattern():
     pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
     if not pattern:
         print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
+    return pattern
+
+
+def pick(selected, tests, timeout):
+    """Runs each row against candidate tests, cheapest first, and keeps the first that kills it."""
+    pattern = build_error_pattern()
+    if not pattern:
         return 2
     rows = read_table()
     table = units()
@@ -744,17 +726,24 @@ def checked_waivers(rows):
     return True
 
 
-def run(selected, timeout, run_all, jobs, recorded_proofs):
-    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
-    if not pattern:
-        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
-        return 2
-    rows = read_table()
+def checked_selection(rows, selected, run_all):
+    """The selected rows, or none where no row is selected or too many rows are waived."""
     chosen = selection(rows, selected, run_all)
     if not chosen:
         print("no rows selected")
-        return 2
+        return []
     if not checked_waivers(rows):
+        return []
+    return chosen
+
+
+def run(selected, timeout, run_all, jobs, recorded_proofs):
+    pattern = build_error_pattern()
+    if not pattern:
+        return 2
+    rows = read_table()
+    chosen = checked_selection(rows, selected, run_all)
+    if not chosen:
         return 2
 
     proven = proofs()
@@ -793,9 +782,8 @@ def outcome_file(folder, row_id):
 
 def run_one(row_id, timeout, folder, recorded_proofs):
     """One row, for a make target: the outcome goes into a file, and the table is left alone."""
-    pattern = os.environ.get("SIM_BUILD_ERROR_PATTERN")
+    pattern = build_error_pattern()
     if not pattern:
-        print("SIM_BUILD_ERROR_PATTERN is not set, so build errors cannot be told from kills")
         return 2
     rows = [row for row in read_table() if row["id"] == row_id]
     if not rows:
@@ -837,11 +825,8 @@ def checked_kill(outcome, build):
 def record(selected, run_all, folder, build):
     """Collects the outcome files of the selected rows into the table; a missing one is no verdict."""
     rows = read_table()
-    chosen = selection(rows, selected, run_all)
+    chosen = checked_selection(rows, selected, run_all)
     if not chosen:
-        print("no rows selected")
-        return 2
-    if not checked_waivers(rows):
         return 2
     outcomes = []
     for row in chosen:

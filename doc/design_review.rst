@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second review worked six further cases through the revised plan. Every finding of these two rounds (DR and R2) was fixed in the plan before RTL was written. Once the RTL was complete, a router change proposed for the kernel target was reviewed in the same way and withdrawn (KR-1 to KR-5). The default mix that followed, with a multiply-accumulate operator on every unit, was reviewed before the release by working the kernels' schedules by hand (KR-6 and KR-7). That round found no correctness fault, and KR-7 records the cases it checked that hold. The transfer abort, the repair port's host rights, the MFSR of CYCLE in a split bundle, the TCK limit and the per-domain resets were added to the specification after the RTL was complete, and a third round worked concrete cases through them (CR-1 to CR-5). Cases of that round that showed no fault have no row. The CR rows were found on the specification, the testbench and the model, without reading the RTL. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
+The architecture was reviewed before design work against the requirements and the plan alone, and a second review worked six further cases through the revised plan. Every finding of these two rounds (DR and R2) was fixed in the plan before RTL was written. Once the RTL was complete, a router change proposed for the kernel target was reviewed in the same way and withdrawn (KR-1 to KR-5). The default mix that followed, with a multiply-accumulate operator on every unit, was reviewed before the release by working the kernels' schedules by hand (KR-6 and KR-7). That round found no correctness fault, and KR-7 records the cases it checked that hold. The transfer abort, the repair port's host rights, the MFSR of CYCLE in a split bundle, the TCK limit and the per-domain resets were added to the specification after the RTL was complete, and a third round worked concrete cases through them (CR-1 to CR-5). Cases of that round that showed no fault have no row. The CR rows were found on the specification, the testbench and the model, without reading the RTL. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +179,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - KR-6
      - With a MAC on every unit, full bundles remain, so not every bundle has a permutation under a MAC fault. The 16-tap FIR has 14 memory operations and 2 pointer updates per pass, which must use units 4 and 5. With its four read-out bundles kept free of memory operations, at least two other bundles hold four MACs and two memory operations, and with the MAC of unit 0 to 3 faulty they split, at about +12.5% in the loop body and +10% on the program. The 32-tap FIR keeps three full read-out bundles (four MACs, an ACCRD and a load), and phase 1 of the DCT (two ACCRDs, a MACZ, an MSU and two loads) has no free slot either.
      - minor
-     - None in the design. The plan asks for few full bundles and a report of them, not for none. The engine marks such a bundle and leaves it unchanged, and the router issues it in two cycles. The FIR schedules keep their read-out bundles free of memory operations and put at most one load-store operation in every other bundle, and the 16-tap FIR keeps its window in a ring of eight registers, so neither FIR has a full bundle. ``make perf`` lists every bundle that a single fault leaves split and checks the count against ENGINE_MARKED.
+     - None in the design. Full bundles are kept few and reported, and are not forbidden. The engine marks such a bundle and leaves it unchanged, and the router issues it in two cycles. The FIR schedules keep their read-out bundles free of memory operations and put at most one load-store operation in every other bundle, and the 16-tap FIR keeps its window in a ring of eight registers, so neither FIR has a full bundle. ``make perf`` lists every bundle that a single fault leaves split and checks the count against ENGINE_MARKED.
      - ``kr6_full_bundle`` at default, passing: two full bundles of four MACs and two memory operations (a store and a load of one word, then two stores to one word) under the MAC fault of each of units 0 to 3, with the router alone in both modes and after engine repair with either mode. The engine marks both bundles and leaves them unchanged (ENGINE_MARKED 2), the router issues each in two cycles (FALLBACK_CYCLES 2, FALLBACK_UNMARKED 0 after engine repair), and registers, accumulators, memory and CYCLES follow the model and the cycle-count rule. ``make perf`` on revision 956e0ca, met: every single operator fault with a twin stays within 15% in all four kernels after engine repair, the FIRs have no full bundle and lose no cycle (281 and 561 cycles), the DCT keeps two split bundles per body (822 cycles against 760, +8.2%), and no fault-free count grew. The kernel target runs ``kernel_target_KERNEL`` check this in CI, passing
    * - KR-7
      - Checked, and holding. A FIR read-out bundle of four MACs, an ACCRD and a NOP has a permutation under every single MAC fault, also with the MAC of unit 4 faulty after a load on unit 5 in the bundle before. The ACCRD then goes to unit 0 and the MACZ of unit 0 to unit 5. An ACCRD on unit 5 writes its register before a load of the next bundle on unit 5 does, so the two writes do not meet on unit 5's write port. The FFT keeps 149 cycles under every fault, and the self-test's MAC session runs on all units at once, so the self-test time does not change.

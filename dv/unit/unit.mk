@@ -1,7 +1,7 @@
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 
 UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 lsu_macro-1 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
-  xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xfer-1 xfer-2
+  xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xfer-1 xfer-2 model-1
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
 UNIT_LIST_lsu := dv/unit/lsu/lsu_unit.f
@@ -20,6 +20,9 @@ UNIT_LIST_xfer := dv/unit/xfer/xfer_unit.f
 UNIT_TOP_xfer := xfer_unit_tb
 UNIT_LIST_irq := dv/unit/irq/irq_unit.f
 UNIT_TOP_irq := irq_unit_tb
+# the reference model's own checks, without RTL
+UNIT_LIST_model := dv/model/model_selftest.f
+UNIT_TOP_model := model_selftest
 
 # another build of a testbench: run name, testbench, arguments
 define unit_variant

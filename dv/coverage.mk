@@ -61,14 +61,15 @@ $(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt
 	$(COV_TIMED) $(@D)/times.tsv -- $(MAKE) -C $(@D) -f V$(DV_TOP).mk -j$(COV_JOBS) $(COV_OPT) sim \
 	  >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# unit testbenches are small, and build beside the top-level ones
+# unit testbenches are small, and build beside the top-level ones. Their C++ is compiled as one file,
+# because one file per class with precompiled headers took about twice the CPU time.
 $(COV_BUILD)/unit/%/sim: $(DV_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f) dv/coverage/coverage.vlt
 	@mkdir -p $(@D)
 	@rm -f $(@D)/times.tsv
 	$(COV_TIMED) $(@D)/times.tsv -- verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(UNIT_TOP_$*) \
 	  -f $(UNIT_LIST_$*) $(COV_UNIT_COVERS_$(call cov_unit_kind,$*)) $(subst -G ,-G,$(UNIT_ARGS_$*)) \
 	  -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
-	$(COV_TIMED) $(@D)/times.tsv -- $(MAKE) -C $(@D) -f V$(UNIT_TOP_$*).mk -j$(COV_JOBS) $(COV_OPT) sim \
+	$(COV_TIMED) $(@D)/times.tsv -- $(MAKE) -C $(@D) -f V$(UNIT_TOP_$*).mk -j$(COV_JOBS) $(COV_OPT) VM_PARALLEL_BUILDS=0 sim \
 	  >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(COV_BUILD)/unit/%.result: $(COV_BUILD)/unit/$$(call unit_name,$$*)/sim dv-force

@@ -184,9 +184,9 @@ Every RAM of a core sits behind the single-port RAM wrapper ``pg_ram_sp``, which
      - bundle bits 9:8
      - bundle bits 7:0
 
-Only the selected macro has its chip enable asserted, and every macro gets the same write enable, address and write data. The wrapper registers the macro select in each enabled cycle and takes the read data from that macro, so the read data holds its last value while the RAM is not enabled, as in the flop build.
+Only the selected macro has its chip enable asserted, and every macro gets the same write enable, address and write data. The wrapper registers the macro select in each enabled cycle and takes the read data from that macro. The flop build holds the read data while the RAM is not enabled, but the macros promise no such hold, so a reader must take the read data in the cycle after its read.
 
-Both macros have one port and no write mask. In a cycle with ``ce_in`` high the macro reads the addressed word, and with ``we_in`` high it also writes ``wd_in`` there and returns the word as it was before the write (read-first). While ``ce_in`` is low the output holds. The simulation models in ``rtl/ram`` have the pins of the platform's LEF and Liberty views, and the macro build of :doc:`verification` (Configurations) runs the wrapper's macro branch on them. When ``ce_in`` is unknown, or ``ce_in`` is high and ``we_in`` or ``addr_in`` is unknown, a model's output becomes unknown, and so does every word that the cycle may have written.
+Both macros have one port and no write mask. In a cycle with ``ce_in`` high the macro reads the addressed word, and with ``we_in`` high it also writes ``wd_in`` there and returns the word as it was before the write (read-first). The platform's LEF and Liberty views state nothing about the output after a cycle with ``ce_in`` low, and the models make it unknown, so a reader that relied on a hold would fail in the macro build. The simulation models in ``rtl/ram`` have the pins of the platform's LEF and Liberty views, and the macro build of :doc:`verification` (Configurations) runs the wrapper's macro branch on them. When ``ce_in`` is unknown, or ``ce_in`` is high and ``we_in`` or ``addr_in`` is unknown, a model's output becomes unknown, and so does every word that the cycle may have written.
 
 .. list-table::
    :header-rows: 1

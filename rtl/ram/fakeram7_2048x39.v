@@ -12,18 +12,21 @@ module fakeram7_2048x39 (
   reg     [38:0] memory[0:DEPTH-1];
   integer        word;
 
-  // read-first, output held while ce_in is low
+  // read-first
+  // The output is unknown after a cycle with ce_in low, as in the platform's behavioural model,
+  // because the macro's views promise no hold and a reader that relied on one would fail here.
   always @(posedge clk) begin
     if (ce_in === 1'b1 && ^{we_in, addr_in} !== 1'bx) begin
       rd_out <= memory[addr_in];
       if (we_in) begin
         memory[addr_in] <= wd_in;
       end
-    end else if (ce_in !== 1'b0) begin
-      // an unknown enable, write enable or address leaves the output unknown, and every word
-      // that the cycle may have written as well
+    end else begin
       rd_out <= {39{1'bx}};
-      if (we_in !== 1'b0) begin
+
+      // an unknown enable, write enable or address leaves every word that the cycle may have
+      // written unknown
+      if (ce_in !== 1'b0 && we_in !== 1'b0) begin
         if (^addr_in !== 1'bx) begin
           memory[addr_in] <= {39{1'bx}};
         end else begin

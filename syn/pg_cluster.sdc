@@ -10,7 +10,6 @@ set tck_period 10000
 set setup_uncertainty 50
 set hold_uncertainty 10
 
-
 # clocks
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]

@@ -26,12 +26,14 @@ $(BUILD)/%/syn/pg_cluster.v: pnr-force
 # placement on: the hook sets this in the placed design that the later steps
 # read. A second hook checks the routed wires for opens before the final report.
 #
-# A new netlist starts the flow over: every later stage of the old one is
-# removed, because the flow is told that its synthesis results are up to date.
+# A new netlist, constraint file or layout setting starts the flow over: every
+# later stage of the old one is removed, because the flow is told that its
+# synthesis results are up to date.
 # The flow's GDS merge depends on its phony check-klayout, which would merge
 # the finished layout again at every call, so that check is marked as done.
 define pnr_block
-$(call pnr_results,$(1))/1_2_yosys.v: $(call pnr_syn,$(1))/$(1).v syn/$(1).sdc
+$(call pnr_results,$(1))/1_2_yosys.v: $(call pnr_syn,$(1))/$(1).v syn/$(1).sdc pnr/asap7.mk \
+  $(wildcard pnr/$(1)/config.mk pnr/$(1)/$(call pnr_build,$(1)).mk)
 	rm -rf $(call pnr_work,$(1))
 	mkdir -p $(call pnr_results,$(1))
 	cp syn/$(1).sdc $(call pnr_results,$(1))/1_2_yosys.sdc

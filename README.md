@@ -131,7 +131,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +215.9 ps (EX2), 724,789 cells with 96,900 registers and 48 RAM macros, area 246,542 um2, none with two inputs on one net; self-test units +1,078 ps. 22 min with 3 synthesis threads on a shared machine | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +806 ps, 18,785 cells; +640 ps, 29,168 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The figures of `make synth-core`, `make synth`, `make synth-engine`, the gate-level runs, the self-test, engine and boot cycles and `make diagnosis` were measured on revision 28b653d, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. Both rows were made on revision f9d0541, whose RTL is that of the release but for the simulation models of the RAM macros, which synthesis replaces by the macros. The core took 16 minutes 36 seconds and the cluster 19 minutes 20 seconds on three threads (`PNR_JOBS`), on a machine loaded by other jobs. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth-core`, `make synth`, `make synth-engine`, the self-test, engine and boot cycles and `make diagnosis` were measured on revision 28b653d, and the gate-level runs on its netlist, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. Both rows were made on revision f9d0541, whose RTL is that of the release but for the simulation models of the RAM macros, which synthesis replaces by the macros. The core took 16 minutes 36 seconds and the cluster 19 minutes 20 seconds on three threads (`PNR_JOBS`), on a machine loaded by other jobs. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
@@ -154,7 +154,7 @@ The whole default cluster was laid out on revision 46b1147, whose RTL and constr
 
 | check | result | target | make target |
 |---|---|---|---|
-| synthesized default cluster (netlist of `make synth` on revision 28b653d, 724,789 cells, run on revision d01c77f with the RAM macro models that answer unknown controls with unknown data) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
+| synthesized default cluster (netlist of `make synth` on revision 28b653d, 724,789 cells, run on revision bcc9b74 with the RAM macro models that answer unknown controls with unknown data and give unknown read data after a cycle without chip enable) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 15 s | pass | `make gate-reset` |
 | equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 834 s on 2 threads (1,051 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster with its RTL, the 12 RAM macros compared at their pins | equivalent in 207 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
@@ -178,7 +178,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 |---|---|
 | CI time | the two-core run of the final tree took 86 minutes 35 seconds, under the 90-minute limit by little, while a six-core run used the other cores. The ten-minute and half-hour aims are missed (47 minutes 37 seconds on six cores). `make coverage` (about 72 minutes of CPU time, of which the heterogeneous build and its runs take about 31) and the default build's top-level runs are the largest parts |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default and maximal builds have run lists and build with `make coverage COV_CONFIGS="minimal hetero default maximal"`, but were not measured, and the heterogeneous build alone takes about 20 minutes of CPU time to build. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
-| cover points not reached | 6 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): the router's forwarding wait in delay-only mode (its test plants path faults, which the heterogeneous coverage build does not carry), an unrepairable operation in delay-only mode (no test presents one), the transfer controller's error event, a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a held-back AXI4-Lite write response (the testbench host keeps bready high). The last three belong to checkers that were bound in no top-level run before revision 4b70650 |
+| cover points not reached | 5 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
@@ -186,3 +186,4 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | layout equivalence of the whole cluster | the routed netlist of the whole default cluster was not proved equal to its RTL: the equivalence check gave no answer within its budget of 3,600 s on four threads (`make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default PNR_BLOCKS=pg_cluster EQ_JOBS=4 EQ_WALL=3600`) and named no differing point. The routed core and minimal cluster are proved equal to their RTL. The fast-corner hold slack of the whole cluster is +5.2 ps, because its detailed routes took about 20 ps of the 25 ps margin |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 14,951 hold buffers (9,312 inserted after the clock tree and 5,639 in the repair after global routing, 10.3% of its cells), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`). The whole default cluster carries 22,652 (15,462 after the clock tree and 7,190 after global routing) with its 25 ps margin |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
+| RAM macro branch at larger builds | CI simulates the macro branch of the RAM wrapper at the minimal build (one core, two units), whose program TCM words are 64 bits. The program TCM of six units (192-bit words on 256-bit macros) and of eight units was simulated on the macro models once, outside the make targets, by `smoke`, `isa_mem`, `bank`, `ecc` and `ptcm_span` at one core with eight units and at four cores with six units, and all passed. No make target runs those builds |

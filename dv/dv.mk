@@ -164,3 +164,24 @@ test-$(1)-$(2): $(DV_BUILD)/sim/$(2)/$(1).result
 	@tail -n 2 $(DV_BUILD)/sim/$(2)/$(1).log; grep -qx pass $$<
 endef
 $(foreach config,$(DV_CONFIGS) macro,$(foreach run,$(DV_RUNS_$(config)),$(eval $(call dv_run_target,$(run),$(config)))))
+
+# seed sweeps outside CI: every test of SWEEP_TESTS on every seed of SWEEP_SEEDS at SWEEP_CONFIG,
+# for example make sweep SWEEP_CONFIG=hetero SWEEP_SEEDS="$(seq 101 140)". Each log ends with the
+# run's CPU time, and the summary weighs failures against the known-failures list as RUN@SEED-CONFIG.
+SWEEP_CONFIG ?= default
+SWEEP_TESTS ?= random fault_random irq_precise core_debug
+SWEEP_SEEDS ?= 101 102 103 104
+SWEEP_RESULTS = $(foreach seed,$(SWEEP_SEEDS),$(foreach run,$(SWEEP_TESTS),$(DV_BUILD)/sweep/$(SWEEP_CONFIG)/$(run)@$(seed).result))
+
+$(DV_BUILD)/sweep/%.result: dv-force
+	@mkdir -p $(@D)
+	@run=$(firstword $(subst @, ,$(*F))); seed=$(lastword $(subst @, ,$(*F))); \
+	if /usr/bin/time -f "cpu %U %S s, wall %e s, peak %M KB" -o $(basename $@).time timeout $(DV_TIMEOUT) \
+	  $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$$seed,$(DV_DEFINES_$(*D)) +TEST=$$run +SEED=$$seed,,$(DV_MODELS)) \
+	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi; \
+	cat $(basename $@).time >> $(basename $@).log; \
+	echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1), $$(cat $(basename $@).time)"
+
+.PHONY: sweep
+sweep: $(SWEEP_RESULTS)
+	$(call dv_summary,$(SWEEP_RESULTS),sweep $(SWEEP_CONFIG))

@@ -41,11 +41,17 @@ DV_MULTICORE_TESTS := irq_follows_task
 DV_RANDOM_SEEDS := 1 2 3
 # random programs under random repairable fault sets: odd seeds reroute and split, even seeds delay only
 DV_FAULT_SEEDS := 1 2 3 4
+# MAC-heavy random programs with MAC-class and memory operations side by side on the load-store units, with
+# no fault, and under a MAC fault of a load-store unit on every core, where seeds 1 to 4 take the router alone
+# in reroute-and-split and delay-only mode, then engine repair with the router in either mode
+DV_LSU_MAC_SEEDS := 1 2
+DV_LSU_MAC_FAULT_SEEDS := 1 2 3 4
 # OpenOCD drives the TAP in this run, started beside the simulation by its own rule below
 DV_TESTS += jtag_openocd
 DV_REVIEW_LIST := dv/tests/review_tests.txt
 dv_review_runs = $(shell awk '!/^\#/ { for (i = 2; i < NF; i++) if ($$i == "$(1)") print $$1 }' $(DV_REVIEW_LIST))
-DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS)) $(addprefix fault_random,$(DV_FAULT_SEEDS))
+DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS)) $(addprefix fault_random,$(DV_FAULT_SEEDS)) \
+  $(addprefix lsu_mac_bundle,$(DV_LSU_MAC_SEEDS)) $(addprefix lsu_mac_fault,$(DV_LSU_MAC_FAULT_SEEDS))
 $(foreach config,$(DV_CONFIGS),$(eval DV_RUNS_$(config) := $(DV_RUNS) $(call dv_review_runs,$(config)) \
   $(if $(filter minimal,$(config)),,$(DV_MULTICORE_TESTS))))
 
@@ -55,8 +61,12 @@ DV_KERNEL_TARGET_LIST := dv/tests/kernel_target_runs.txt
 # these runs start from a random initial state of the cluster
 DV_RANDOM_INIT := smoke random3
 
-dv_test = $(if $(filter random%,$(1)),random,$(if $(filter fault_random%,$(1)),fault_random,$(1)))
-dv_seed = $(if $(filter random%,$(1)),$(patsubst random%,%,$(1)),$(if $(filter fault_random%,$(1)),$(patsubst fault_random%,%,$(1)),1))
+# seeded runs are named after their test with the seed appended (random2, lsu_mac_fault3)
+DV_SEEDED_TESTS := random fault_random lsu_mac_bundle lsu_mac_fault
+dv_no_digits = $(subst 9,,$(subst 8,,$(subst 7,,$(subst 6,,$(subst 5,,$(subst 4,,$(subst 3,,$(subst 2,,$(subst 1,,$(subst 0,,$(1)))))))))))
+dv_seeded = $(firstword $(foreach test,$(DV_SEEDED_TESTS),$(if $(filter $(test)%,$(1)),$(if $(patsubst $(test)%,%,$(1)),$(if $(call dv_no_digits,$(patsubst $(test)%,%,$(1))),,$(test))))))
+dv_test = $(or $(call dv_seeded,$(1)),$(1))
+dv_seed = $(if $(call dv_seeded,$(1)),$(patsubst $(call dv_seeded,$(1))%,%,$(1)),1)
 dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1)) \
   $(if $(filter kernel_target_%,$(1)),+KERNEL_TARGET_LIST=$(DV_KERNEL_TARGET_LIST))
 

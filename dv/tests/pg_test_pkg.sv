@@ -605,6 +605,179 @@ package pg_test_pkg;
     endfunction
   endclass
 
+  // MAC-heavy random programs: most slots accumulate, mostly into one accumulator at a time so
+  // that chains run across bundles and units, and the two load-store units often carry a
+  // MAC-class operation beside a memory operation of the other one
+  class pg_mac_program extends pg_random_program;
+    int chain_acc;
+    int lsu_mac_mem_bundles;
+    int load_then_write_bundles;
+    bit [7:0] last_loads;
+
+    function new(pg_core_view core_view, int unsigned seed, int bundles);
+      super.new(core_view, seed, bundles);
+      chain_acc = 0;
+      lsu_mac_mem_bundles = 0;
+      load_then_write_bundles = 0;
+      last_loads = '0;
+    endfunction
+
+    // accumulates take the chain accumulator when it is still free in the bundle
+    function int pick_acc(bit [3:0] accs_taken);
+      int acc;
+      if (!accs_taken[chain_acc] && rng.percent(60)) return chain_acc;
+      do acc = rng.range(0, 3); while (accs_taken[acc] && accs_taken != 4'hF);
+      return acc;
+    endfunction
+
+    function slot_t heavy_mac_op(int rd, bit [3:0] accs_taken);
+      int acc;
+      int draw;
+      acc = pick_acc(accs_taken);
+      draw = rng.below(100);
+      if (accs_taken[acc] || draw < 12) return enc_mul(rd, source_register(), source_register(), rng.range(0, 7));
+      if (draw < 45) return enc_mac(acc, source_register(), source_register(), rng.range(0, 7));
+      if (draw < 65) return enc_msu(acc, source_register(), source_register(), rng.range(0, 7));
+      if (draw < 75) return enc_macz(acc, source_register(), source_register(), rng.range(0, 7));
+      if (draw < 93) return enc_accrd(rd, rng.range(0, 3), rng.range(0, 31), rng.percent(50), rng.percent(50));
+      return enc_accwr(acc, source_register());
+    endfunction
+
+    // what each load-store unit gets: 0 memory, 1 MAC class, 2 ALU, 3 NOP
+    function void lsu_plan(output int low, output int high);
+      int draw;
+      draw = rng.below(100);
+      if (draw < 30) begin
+        low = 1;
+        high = 0;
+      end else if (draw < 60) begin
+        low = 0;
+        high = 1;
+      end else if (draw < 70) begin
+        low = 1;
+        high = 1;
+      end else if (draw < 80) begin
+        low = 0;
+        high = 0;
+      end else if (draw < 85) begin
+        low = 0;
+        high = 3;
+      end else if (draw < 90) begin
+        low = 3;
+        high = 1;
+      end else if (draw < 95) begin
+        low = 2;
+        high = 0;
+      end else begin
+        low = 3;
+        high = 3;
+      end
+    endfunction
+
+    function void mac_bundle(bit allow_control, int remaining);
+      int index;
+      int low_plan;
+      int high_plan;
+      bit [63:0] regs_taken;
+      bit [7:0] preds_taken;
+      bit [3:0] accs_taken;
+      bit [7:0] loads;
+      bit lsu_mac;
+      bit lsu_mem;
+      bit load_then_write;
+      index = prog.new_bundle();
+      regs_taken = '0;
+      preds_taken = '0;
+      accs_taken = '0;
+      loads = '0;
+      lsu_mac = 0;
+      lsu_mem = 0;
+      load_then_write = 0;
+      lsu_plan(low_plan, high_plan);
+      if (rng.percent(30)) chain_acc = (chain_acc + 1) % 4;
+      for (int unit = 0; unit < view.num_units; unit++) begin
+        slot_t op;
+        int rd;
+        int pd;
+        int draw;
+        int plan;
+        do rd = random_register(); while (regs_taken[rd]);
+        do pd = rng.range(1, 7); while (preds_taken[pd]);
+        draw = rng.below(100);
+        plan = -1;
+        if (view.is_lsu(unit)) plan = (unit == view.num_units - 2) ? low_plan : high_plan;
+        if (plan == 0) begin
+          op = mem_op(rd);
+        end else if (plan == 1 && view.capable(unit, CLASS_MAC)) begin
+          op = heavy_mac_op(rd, accs_taken);
+        end else if (plan == 3) begin
+          op = enc_nop();
+        end else if (plan >= 0) begin
+          op = alu_op(rd, pd);
+        end else if (unit == 0 && allow_control && draw < 6) begin
+          op = control_op(index, remaining);
+        end else if (draw < 10) begin
+          op = enc_nop();
+        end else if (view.capable(unit, CLASS_MAC) && draw < 75) begin
+          op = heavy_mac_op(rd, accs_taken);
+        end else if (view.capable(unit, CLASS_SHIFT) && draw < 85) begin
+          op = shift_op(rd);
+        end else begin
+          op = alu_op(rd, pd);
+        end
+        if (f_class(op) != CLASS_NOP && f_class(op) != CLASS_CTRL && rng.percent(15))
+          op = with_pred(op, rng.range(0, 7), rng.percent(50));
+        case (f_class(op))
+          CLASS_ALU:
+            if (f_op(op) == ALU_CMP || f_op(op) == ALU_CMPI) preds_taken[f_pd(op)] = 1'b1;
+            else regs_taken[f_rd(op)] = 1'b1;
+          CLASS_SHIFT: regs_taken[f_rd(op)] = 1'b1;
+          CLASS_MAC: begin
+            if (f_op(op) == MAC_MUL || f_op(op) == MAC_ACCRD) begin
+              regs_taken[f_rd(op)] = 1'b1;
+              if (last_loads[unit]) load_then_write = 1;
+            end else begin
+              accs_taken[f_acc(op)] = 1'b1;
+            end
+            if (view.is_lsu(unit)) lsu_mac = 1;
+          end
+          CLASS_MEM: begin
+            if (f_op(op) <= MEM_LDBU) begin
+              regs_taken[f_rd(op)] = 1'b1;
+              loads[unit] = 1'b1;
+            end
+            lsu_mem = 1;
+          end
+          default: ;
+        endcase
+        prog.put(index, unit, op);
+      end
+      last_loads = loads;
+      if (lsu_mac && lsu_mem) lsu_mac_mem_bundles++;
+      if (load_then_write) load_then_write_bundles++;
+    endfunction
+
+    function pg_program generate_mac_program(int core_index);
+      int regs[$];
+      bit [31:0] values[$];
+      prog.init_state();
+      regs.push_back(BASE_DATA);
+      values.push_back(DATA_DST);
+      regs.push_back(BASE_STORE);
+      values.push_back(STORE_AREA);
+      regs.push_back(BASE_EXT);
+      values.push_back(SCRATCH_AREA + SCRATCH_STRIDE * core_index);
+      for (int r = FIRST_DATA_REG; r < view.num_regs; r += 2) begin
+        regs.push_back(r);
+        values.push_back(rng.next());
+      end
+      prog.load_constants(regs, values);
+      for (int count = 0; count < body_bundles; count++) mac_bundle(control_ops, body_bundles - count);
+      prog.finish();
+      return prog;
+    endfunction
+  endclass
+
   // fault-map elements
   localparam int FAULT_OPERATOR = 0;
   localparam int FAULT_MUX = 1;

@@ -52,6 +52,7 @@
   `include "test_change_review.svh"
   `include "test_review_gaps.svh"
   `include "test_mix_review.svh"
+  `include "test_lsu_mac.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -170,6 +171,8 @@
   `PG_TEST(kr7_readout)
   `PG_TEST(kr7_accrd_load)
   `PG_TEST(kr6_full_bundle)
+  `PG_TEST(lsu_mac_bundle)
+  `PG_TEST(lsu_mac_fault)
 `endif
 
   task automatic run_test(string name);

@@ -185,6 +185,8 @@ Tests
 
 A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of default, minimal, maximal and hetero (or macro for the runs of the macro build), and a unit run as ``make unit-NAME-SEED``. The 30 unit runs are secded-1, lsu-1 to lsu-3, lsu_macro-1 (the load-store unit on the macro models), exec-1, exec-2, capture-1 (the capture network of a split bundle), selftest-1, selftest2-1 and selftest8-1 (the self-test unit at six, two and eight units), selftestmix-1 (four units, unit 3 with a shifter and a multiplier but no ALU), xbar-1, xbar-2 and xbar8-1 (the crossbar at eight cores), coord-1, coord1-1 and coord8-1 (the coordinator at four, one and eight cores), irq-1, irq1-1 and irq8-1 (the interrupt controller at four, one and eight cores), xfer-1 and xfer-2, and engine2-1 to engine8-1. ``make test`` runs every top-level run at the four builds and every unit run. Directed tests run on seed 1, and the random programs on seeds 1 to 3 as runs ``random1`` to ``random3``. The design-review cases run at the four builds as well (``dv/tests/review_tests.txt``). A failing run that ``dv/known_failures.txt`` lists with its reason is reported and does not fail ``make test``.
 
+``make sweep`` runs the tests named in SWEEP_TESTS on every seed of SWEEP_SEEDS at the build SWEEP_CONFIG, outside CI. Each run is the run of the test with that seed (``random`` on seed 57 is ``random57``), its result and log go to ``build/tb/sweep/CONFIG``, the log ends with the run's CPU and wall time, and the target prints the CPU time of the whole sweep. Failures are weighed against ``dv/known_failures.txt`` under the name ``TEST@SEED-CONFIG``. SWEEP_PLUSARGS adds plusargs to every run, and SWEEP_RANDOM_INIT starts the cluster from a random initial state, as in ``random3``. Three plusargs of ``lsu_mac_fault`` serve sweeps only: ``+LSU_MAC_EXTRA=N`` gives every faulty core N more random repairable faults, ``+LSU_MAC_ANY_UNIT`` puts the MAC fault on any unit with a MAC twin instead of a load-store unit, and ``+LSU_MAC_LOAD_FOLLOW=P`` follows P% of the loads with a MUL or ACCRD on the same unit in the next bundle (``lsu_mac_bundle`` takes it too).
+
 The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 
 .. list-table::
@@ -354,6 +356,18 @@ The status column gives the outcome of the last full ``make test``. Where a run 
      - two full bundles of four MACs and two memory operations, the first with a store and a load of one word, the second with two stores to one word, under the MAC fault of unit *k* on core *k* (units 0 to 3), in the four settings of ``kr7_readout``. The engine marks both bundles and leaves them unchanged, the router issues each in two cycles, the load returns the old word and the upper store is the last, and counters, CYCLES, registers, accumulators and memory are checked as in ``kr7_readout``
      - KR-6
      - passes at default. Needs six units, where these operations fill a bundle
+   * - ``lsu_mac_bundle1``, ``lsu_mac_bundle2``
+     - MAC-heavy random programs on every core with no fault: most slots hold MAC-class operations, accumulates go mostly into one accumulator that changes every few bundles, so chains run across bundles and units, and the two load-store units take a MAC-class operation beside a memory operation of the other unit in about 60% of the bundles, with GPR-writing MUL and ACCRD right after a load on the same unit. Results against the model
+     -
+     - passes at the four builds
+   * - ``lsu_mac_fault1`` to ``lsu_mac_fault4``
+     - the programs of ``lsu_mac_bundle`` with the MAC of one load-store unit faulty on every core (the unit alternates with core and seed, random stuck bits on the product, the accumulate result or both) and, on about a third of the cores, one more random repairable fault. The seed selects the setting: the router alone in reroute-and-split mode (1) or delay-only mode (2), and engine repair from the host-written map with the router in reroute-and-split (3) or delay-only mode (4, and 0 modulo 4 in general). Results against the fault-free model and the router counters as in ``fault_random``. Behind the engine FALLBACK_UNMARKED is at most FALLBACK_CYCLES, and every bundle that holds an operation its unit cannot run is read back through the host window: a marked bundle is unchanged, and an unmarked one is a permutation of its input with every operation on a unit with the static capability for it
+     -
+     - passes at the four builds
+   * - ``lsu_mac_boot_repair1``, ``lsu_mac_boot_repair2``
+     - the programs of ``lsu_mac_bundle`` behind a whole boot repair (REPAIR_CFG.SELFTEST and REBIND), with bit 4 of the MAC of one load-store unit stuck at one on every core, the router in reroute-and-split mode (seed 1) or delay-only mode (seed 2, ROUTER written before boot): diagnosis and defect record as in ``boot_one_fault_each``, COORD, TASK_STATE and REMAP as the model plans them, results against the fault-free model, and the read-back of the rewritten bundles of ``lsu_mac_fault``
+     -
+     - passes at the four builds
    * - ``selftest_operator``, ``selftest_mux_path``, ``selftest_clean`` (``selftest_diagnosis``)
      - a stuck bit on every operator of every unit, and on a sample of read-port muxes and forwarding paths, one per core and boot, with the top-off patterns applied: diagnosis sets exactly the bits of :doc:`repair` (a faulty operator only its own bit, as the forwarding sessions from its unit then pass their values through its shifter or are skipped; a faulty mux the operators of its unit and the paths into its operand from the other units), the defect record matches the map, SELFTEST_CYCLES and DIAG_DONE, and the tasks run as in the fault-free model. A fault-free boot gives an empty map and a valid record
      -

@@ -46,12 +46,15 @@ DV_FAULT_SEEDS := 1 2 3 4
 # in reroute-and-split and delay-only mode, then engine repair with the router in either mode
 DV_LSU_MAC_SEEDS := 1 2
 DV_LSU_MAC_FAULT_SEEDS := 1 2 3 4
+# the same programs behind a whole boot repair with self-test and rebinding, seeds 1 and 2 in either router mode
+DV_LSU_MAC_BOOT_SEEDS := 1 2
 # OpenOCD drives the TAP in this run, started beside the simulation by its own rule below
 DV_TESTS += jtag_openocd
 DV_REVIEW_LIST := dv/tests/review_tests.txt
 dv_review_runs = $(shell awk '!/^\#/ { for (i = 2; i < NF; i++) if ($$i == "$(1)") print $$1 }' $(DV_REVIEW_LIST))
 DV_RUNS := $(DV_TESTS) $(addprefix random,$(DV_RANDOM_SEEDS)) $(addprefix fault_random,$(DV_FAULT_SEEDS)) \
-  $(addprefix lsu_mac_bundle,$(DV_LSU_MAC_SEEDS)) $(addprefix lsu_mac_fault,$(DV_LSU_MAC_FAULT_SEEDS))
+  $(addprefix lsu_mac_bundle,$(DV_LSU_MAC_SEEDS)) $(addprefix lsu_mac_fault,$(DV_LSU_MAC_FAULT_SEEDS)) \
+  $(addprefix lsu_mac_boot_repair,$(DV_LSU_MAC_BOOT_SEEDS))
 $(foreach config,$(DV_CONFIGS),$(eval DV_RUNS_$(config) := $(DV_RUNS) $(call dv_review_runs,$(config)) \
   $(if $(filter minimal,$(config)),,$(DV_MULTICORE_TESTS))))
 
@@ -62,7 +65,7 @@ DV_KERNEL_TARGET_LIST := dv/tests/kernel_target_runs.txt
 DV_RANDOM_INIT := smoke random3
 
 # seeded runs are named after their test with the seed appended (random2, lsu_mac_fault3)
-DV_SEEDED_TESTS := random fault_random lsu_mac_bundle lsu_mac_fault
+DV_SEEDED_TESTS := random fault_random lsu_mac_bundle lsu_mac_fault lsu_mac_boot_repair
 dv_no_digits = $(subst 9,,$(subst 8,,$(subst 7,,$(subst 6,,$(subst 5,,$(subst 4,,$(subst 3,,$(subst 2,,$(subst 1,,$(subst 0,,$(1)))))))))))
 dv_seeded = $(firstword $(foreach test,$(DV_SEEDED_TESTS),$(if $(filter $(test)%,$(1)),$(if $(patsubst $(test)%,%,$(1)),$(if $(call dv_no_digits,$(patsubst $(test)%,%,$(1))),,$(test))))))
 dv_test = $(or $(call dv_seeded,$(1)),$(1))
@@ -74,6 +77,7 @@ dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed
 # first and, within one, the runs that took longest (a random initial state, repeated boots with self-test)
 DV_CONFIG_ORDER := maximal default hetero minimal
 DV_LONG_RUNS := debug_halt_step_slowtck reset_domains firewall_walk smoke reset firewall boot_reset_repair selftest_mux_path boot_axi_errors axi_err \
+  lsu_mac_boot_repair1 lsu_mac_boot_repair2 \
   boot_diagnosis_incomplete selftest_operator r2_merge_ext boot_guard_declined boot_one_fault_each boot_no_candidate \
   r2_default_mix r2_pred_forward boot_cycles r2_uninit_store mutant_regs boot_master_stall dr1_write_port \
   dr18_mac_chain boot_master_failure selftest_clean random3 random2 random1 router_reroute host fwd
@@ -181,17 +185,22 @@ $(foreach config,$(DV_CONFIGS) macro,$(foreach run,$(DV_RUNS_$(config)),$(eval $
 SWEEP_CONFIG ?= default
 SWEEP_TESTS ?= random fault_random irq_precise core_debug
 SWEEP_SEEDS ?= 101 102 103 104
+# plusargs of every sweep run, such as +LSU_MAC_EXTRA=3, and a random initial state of the cluster when set
+SWEEP_PLUSARGS ?=
+SWEEP_RANDOM_INIT ?=
 SWEEP_RESULTS = $(foreach seed,$(SWEEP_SEEDS),$(foreach run,$(SWEEP_TESTS),$(DV_BUILD)/sweep/$(SWEEP_CONFIG)/$(run)@$(seed).result))
 
 $(DV_BUILD)/sweep/%.result: dv-force
 	@mkdir -p $(@D)
 	@run=$(firstword $(subst @, ,$(*F))); seed=$(lastword $(subst @, ,$(*F))); \
 	if /usr/bin/time -f "cpu %U %S s, wall %e s, peak %M KB" -o $(basename $@).time timeout $(DV_TIMEOUT) \
-	  $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$$seed,$(DV_DEFINES_$(*D)) +TEST=$$run +SEED=$$seed,,$(DV_MODELS)) \
+	  $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$$seed,$(DV_DEFINES_$(*D)) +TEST=$$run +SEED=$$seed $(SWEEP_PLUSARGS),$(if $(SWEEP_RANDOM_INIT),pg_cluster),$(DV_MODELS)) \
 	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi; \
 	cat $(basename $@).time >> $(basename $@).log; \
 	echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1), $$(cat $(basename $@).time)"
 
 .PHONY: sweep
 sweep: $(SWEEP_RESULTS)
+	@cat $(SWEEP_RESULTS:.result=.time) | awk '/^cpu/ { runs++; cpu += $$2 + $$3; wall += $$6 } \
+	  END { printf "sweep $(SWEEP_CONFIG): %d runs, %.0f s of CPU time, %.0f s of run time\n", runs, cpu, wall }'
 	$(call dv_summary,$(SWEEP_RESULTS),sweep $(SWEEP_CONFIG))

@@ -610,6 +610,8 @@ package pg_test_pkg;
   // MAC-class operation beside a memory operation of the other one
   class pg_mac_program extends pg_random_program;
     int chain_acc;
+    // share of loads followed on their unit by a MUL or ACCRD, which the multi-cycle rule holds
+    int load_follow_percent;
     int lsu_mac_mem_bundles;
     int load_then_write_bundles;
     bit [7:0] last_loads;
@@ -617,6 +619,7 @@ package pg_test_pkg;
     function new(pg_core_view core_view, int unsigned seed, int bundles);
       super.new(core_view, seed, bundles);
       chain_acc = 0;
+      load_follow_percent = 0;
       lsu_mac_mem_bundles = 0;
       load_then_write_bundles = 0;
       last_loads = '0;
@@ -706,12 +709,17 @@ package pg_test_pkg;
         draw = rng.below(100);
         plan = -1;
         if (view.is_lsu(unit)) plan = (unit == view.num_units - 2) ? low_plan : high_plan;
-        if (plan == 0) begin
+        if (plan >= 0 && last_loads[unit] && load_follow_percent > 0 && view.capable(unit, CLASS_MAC) &&
+            rng.percent(load_follow_percent)) begin
+          op = rng.percent(50) ? enc_mul(rd, source_register(), source_register(), rng.range(0, 7)) :
+              enc_accrd(rd, rng.range(0, 3), rng.range(0, 31), rng.percent(50), rng.percent(50));
+        end else if (plan == 0) begin
           op = mem_op(rd);
         end else if (plan == 1 && view.capable(unit, CLASS_MAC)) begin
           op = heavy_mac_op(rd, accs_taken);
         end else if (plan == 3) begin
-          op = enc_nop();
+          // at two units unit 0 is a load-store unit, so control takes its idle slots
+          op = (unit == 0 && allow_control) ? control_op(index, remaining) : enc_nop();
         end else if (plan >= 0) begin
           op = alu_op(rd, pd);
         end else if (unit == 0 && allow_control && draw < 6) begin

@@ -173,6 +173,7 @@
   `PG_TEST(kr6_full_bundle)
   `PG_TEST(lsu_mac_bundle)
   `PG_TEST(lsu_mac_fault)
+  `PG_TEST(lsu_mac_boot_repair)
 `endif
 
   task automatic run_test(string name);

@@ -99,7 +99,8 @@
   // boot through the host with REPAIR_CFG; without self-test the host writes the expected map
   // with chain_descriptor set, core 0's transfer controller starts that chain just before boot
   task automatic repair_boot(bit [31:0] repair_cfg, input bit [31:0] barrier_limit = 0,
-                             input bit [31:0] watchdog_limit = 0, input bit [31:0] chain_descriptor = 0);
+                             input bit [31:0] watchdog_limit = 0, input bit [31:0] chain_descriptor = 0,
+                             input bit delay_only = 0);
     for (int core = 0; core < NUM_CORES; core++) begin
       model.repair_fmap_op[core] = expect_fmap_op[core];
       model.repair_fmap_mux[core] = expect_fmap_mux[core];
@@ -120,6 +121,8 @@
         for (int consumer = 0; consumer < NUM_UNITS; consumer++)
           reg_write(repair_reg(core, `PG_REP_FMAP_PATH + 4 * consumer), expect_fmap_path[core][consumer]);
       end
+    if (delay_only)
+      for (int core = 0; core < NUM_CORES; core++) reg_write(repair_reg(core, `PG_REP_ROUTER), 32'h1);
     reg_write(`PG_REG_BOOT_TABLE, TABLE_ADDR);
     if (chain_descriptor != 0) begin
       reg_write(xfer_reg(0, `PG_XFER_DESC), chain_descriptor);

@@ -12,11 +12,15 @@
 
   int lsu_mac_pairs[NUM_CORES];
 
+  // +LSU_MAC_LOAD_FOLLOW=P follows P% of the loads with a MUL or ACCRD on their unit, for sweeps
   task automatic lsu_mac_programs(pg_rng rng, int unsigned salt);
+    int load_follow;
+    if (!$value$plusargs("LSU_MAC_LOAD_FOLLOW=%d", load_follow)) load_follow = 0;
     one_task_per_core();
     for (int core = 0; core < NUM_CORES; core++) begin
       pg_mac_program generator;
       generator = new(views[core], test_seed * 1000 + salt + core, 40 + rng.below(20));
+      generator.load_follow_percent = load_follow;
       generator.register_pool = rng.percent(60) ? NUM_UNITS + rng.below(8) : 0;
       generator.narrow_memory = rng.percent(40);
       images[core].take(generator.generate_mac_program(core));
@@ -160,6 +164,12 @@
     bit delay_only;
     int low;
     int method;
+    int extra_faults;
+    bit any_unit;
+
+    // +LSU_MAC_EXTRA=N gives every faulty core N more random faults, for sweeps
+    if (!$value$plusargs("LSU_MAC_EXTRA=%d", extra_faults)) extra_faults = -1;
+    any_unit = $test$plusargs("LSU_MAC_ANY_UNIT");
     setting = test_seed % 4;
     engine = (setting == LSU_MAC_ENGINE_SPLIT || setting == LSU_MAC_ENGINE_DELAY);
     delay_only = (setting == LSU_MAC_ROUTER_DELAY || setting == LSU_MAC_ENGINE_DELAY);
@@ -174,9 +184,11 @@
       bit [39:0] mask;
       bit [39:0] value;
 
-      // a core without a MAC on a load-store unit keeps an empty map
+      // a core without a MAC on a load-store unit keeps an empty map; +LSU_MAC_ANY_UNIT takes any
+      // unit with a MAC twin instead, for sweeps
       unit = low + ((core + test_seed) % 2);
       if (!views[core].ops[unit][OPS_MAC]) unit = low + ((core + test_seed + 1) % 2);
+      if (any_unit) unit = views[core].nth_unit_with(CLASS_MAC, rng.below(views[core].units_with(CLASS_MAC)));
       if (!views[core].ops[unit][OPS_MAC]) continue;
       pg_fault_set::random_stuck(rng, 40, mask, value);
       fault_sets[core].add_operator(unit, OPS_MAC, mask, value, 1 + rng.below(3));
@@ -184,7 +196,8 @@
         fault_sets[core] = new(views[core]);
         continue;
       end
-      if (rng.percent(30)) fault_sets[core].add_random(rng, 1, images[core].req);
+      if (extra_faults >= 0) fault_sets[core].add_random(rng, extra_faults, images[core].req);
+      else if (rng.percent(30)) fault_sets[core].add_random(rng, 1, images[core].req);
     end
     u_mem.set_backpressure(30 + rng.below(60));
     u_mem.set_latency(1, 2 + rng.below(10));
@@ -222,6 +235,53 @@
       if (delay_only) check(reroutes == 0, $sformatf("core %0d in delay-only mode: REROUTES %0d", core, reroutes));
       note($sformatf("core %0d: REROUTES %0d, FALLBACK_CYCLES %0d, FALLBACK_UNMARKED %0d, ENGINE_MARKED %0d", core,
                      reroutes, fallback, unmarked, marked));
+      lsu_mac_check_rewrite(core);
+    end
+  endtask
+
+  // the whole boot repair: self-test finds the MAC fault of a load-store unit on every core, and
+  // each core rebinds its own MAC-heavy image; odd seeds leave the router in reroute-and-split
+  // mode, even seeds set delay-only before boot
+  task automatic test_lsu_mac_boot_repair();
+    bit ok;
+    pg_rng rng;
+    bit delay_only;
+    delay_only = (test_seed % 2) == 0;
+    rng = new(test_seed * 7121 + 29);
+    repair_setup();
+    lsu_mac_programs(rng, 900);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int unit;
+      unit = NUM_UNITS - 2 + ((core + test_seed) % 2);
+      if (!views[core].ops[unit][OPS_MAC]) unit = NUM_UNITS - 2 + ((core + test_seed + 1) % 2);
+      if (views[core].ops[unit][OPS_MAC] && views[core].units_with(CLASS_MAC) > 1) plant_operator(core, unit, OPS_MAC);
+    end
+    u_mem.set_backpressure(50 + rng.below(50));
+    u_mem.set_latency(1, 2 + rng.below(8));
+    note($sformatf("self-test and engine repair, router %s", delay_only ? "delay only" : "reroute and split"));
+    repair_boot(CFG_SELFTEST | CFG_REBIND, 0, 0, 0, delay_only);
+    repair_wait_done(ok);
+    if (!ok) return;
+    for (int core = 0; core < NUM_CORES; core++) check_diagnosis(core);
+    repair_check_release();
+    repair_compare();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      bit [31:0] reroutes;
+      bit [31:0] fallback;
+      bit [31:0] unmarked;
+      bit [31:0] marked;
+      if (model.plan_task_host[core] != core) continue;
+      read_router_counters(core, reroutes, fallback);
+      reg_read(repair_reg(core, `PG_REP_FALLBACK_UNMARKED), unmarked);
+      reg_read(repair_reg(core, `PG_REP_ENGINE_MARKED), marked);
+      check(unmarked <= fallback, $sformatf("core %0d: FALLBACK_UNMARKED %0d above FALLBACK_CYCLES %0d", core,
+                                            unmarked, fallback));
+      if (delay_only || expect_fmap_op[core] == 0)
+        check(reroutes == 0, $sformatf("core %0d: REROUTES %0d", core, reroutes));
+      note($sformatf("core %0d: REROUTES %0d, FALLBACK_CYCLES %0d, FALLBACK_UNMARKED %0d, ENGINE_MARKED %0d", core,
+                     reroutes, fallback, unmarked, marked));
+      if (expect_fmap_op[core] == 0) continue;
+      model.set_fault_map(core, expect_fmap_op[core], expect_fmap_mux[core]);
       lsu_mac_check_rewrite(core);
     end
   endtask

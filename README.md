@@ -100,6 +100,7 @@ Outside CI:
 | `make perf` | the kernels at the default build, fault-free and under every single operator fault with a twin, after engine repair and delay-only |
 | `make boot-repair-cycles` | full boot repair with one operator fault on every core, at four and eight cores |
 | `make test-repair` | every self-test, boot-repair and firewall run at every build (`dv/tests/repair_tests.txt`) |
+| `make sweep` | the tests of `SWEEP_TESTS` on every seed of `SWEEP_SEEDS` at the build `SWEEP_CONFIG` (for example `make sweep SWEEP_CONFIG=hetero SWEEP_TESTS=fault_random SWEEP_SEEDS="$(seq 101 140)"`), with the CPU time of every run and of the whole sweep |
 | `make diagnosis` | localization of collapsed stuck-at faults in the synthesized unit operators by the self-test patterns, with kyupy (installed when missing) |
 | `make selftest-topoff`, `make selftest-signatures` | regenerate the top-off pattern table `rtl/core/pg_selftest_topoff.v` by fault simulation and SAT of the synthesized operators, and the expected-signature table `rtl/core/pg_selftest_signatures.v` from the reference model |
 | `make selftest-topoff-boot` | a boot at the default build with a shifter netlist fault that only the top-off patterns find, which diagnosis must localize |

@@ -187,6 +187,37 @@ A top-level run is started as ``make test-RUN-CONFIG``, with CONFIG one of defau
 
 ``make sweep`` runs the tests named in SWEEP_TESTS on every seed of SWEEP_SEEDS at the build SWEEP_CONFIG, outside CI. Each run is the run of the test with that seed (``random`` on seed 57 is ``random57``), its result and log go to ``build/tb/sweep/CONFIG``, the log ends with the run's CPU and wall time, and the target prints the CPU time of the whole sweep. Failures are weighed against ``dv/known_failures.txt`` under the name ``TEST@SEED-CONFIG``. SWEEP_PLUSARGS adds plusargs to every run, and SWEEP_RANDOM_INIT starts the cluster from a random initial state, as in ``random3``. Three plusargs of ``lsu_mac_fault`` serve sweeps only: ``+LSU_MAC_EXTRA=N`` gives every faulty core N more random repairable faults, ``+LSU_MAC_ANY_UNIT`` puts the MAC fault on any unit with a MAC twin instead of a load-store unit, and ``+LSU_MAC_LOAD_FOLLOW=P`` follows P% of the loads with a MUL or ACCRD on the same unit in the next bundle (``lsu_mac_bundle`` takes it too).
 
+On the RTL of release 1.0 (revision 5ba2c78), 1,000 sweep runs took 10,654 s of CPU time with ``make -j2 sweep`` on two cores of a shared machine. No run found a difference from the model, a failed assertion or a watchdog stop. The five failures are runs of ``irq_precise`` and ``core_debug`` whose random programs cannot give the event the test waits for, listed with their reasons in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - tests and seeds
+     - runs
+     - failures
+     - CPU time
+   * - default
+     - ``random`` 101 to 160, 201 and, from a random initial state, 301 to 320, ``fault_random`` 101 to 180, ``irq_precise`` 101 to 130 and 201, ``core_debug`` 101 to 110 and 201, ``lsu_mac_bundle`` 1 to 4 and 101 to 130, and 401 to 416 with ``+LSU_MAC_LOAD_FOLLOW=60``, ``lsu_mac_fault`` 1 to 4 and 101 to 180, 201 to 260 with ``+LSU_MAC_EXTRA=3``, 301 to 320 from a random initial state and 401 to 460 with ``+LSU_MAC_ANY_UNIT +LSU_MAC_LOAD_FOLLOW=60``, ``lsu_mac_boot_repair`` 1, 2 and 101 to 116
+     - 495
+     - 4 (``irq_precise`` 103 and 104, ``core_debug`` 102 and 104)
+     - 6,562 s
+   * - hetero
+     - ``random`` 101 to 140, ``fault_random`` 101 to 160, ``irq_precise`` 101 to 115, ``core_debug`` 101 to 105, ``lsu_mac_bundle`` 1 to 4 and 101 to 110, ``lsu_mac_fault`` 1 to 4 and 101 to 140, 201 to 230 with ``+LSU_MAC_EXTRA=2`` and 401 to 430 with ``+LSU_MAC_ANY_UNIT +LSU_MAC_LOAD_FOLLOW=60``, ``lsu_mac_boot_repair`` 1, 2 and 101 to 106
+     - 246
+     - 1 (``core_debug`` 102)
+     - 1,181 s
+   * - minimal
+     - ``random`` and ``fault_random`` 101 to 130, ``lsu_mac_bundle`` 1 to 4 and 101 to 130, ``lsu_mac_fault`` 1 to 4, 101 to 130 and 401 to 440 with ``+LSU_MAC_ANY_UNIT +LSU_MAC_LOAD_FOLLOW=60``, ``lsu_mac_boot_repair`` 1 to 4 and 101 to 108
+     - 180
+     - 0
+     - 351 s
+   * - maximal
+     - ``random`` 101 to 112, ``fault_random`` 101 to 120, ``irq_precise`` 101 to 103, ``lsu_mac_bundle`` 1 to 4 and 113 to 120 with ``+LSU_MAC_LOAD_FOLLOW=40``, ``lsu_mac_fault`` 1 to 4, 101 to 112, 113 to 120 with ``+LSU_MAC_LOAD_FOLLOW=40`` and 201 to 206 with ``+LSU_MAC_EXTRA=2``, ``lsu_mac_boot_repair`` 1 and 2
+     - 79
+     - 0
+     - 2,559 s
+
 The status column gives the outcome of the last full ``make test``. Where a run replaces a test of the plan, the planned name follows in parentheses. Tests of units that are not built keep their planned names. The finding column names the row of :doc:`design_review` that the test covers.
 
 .. list-table::

@@ -52,6 +52,7 @@
   `include "test_change_review.svh"
   `include "test_review_gaps.svh"
   `include "test_mix_review.svh"
+  `include "test_lsu_mac.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -171,6 +172,9 @@
   `PG_TEST(kr7_accrd_load)
   `PG_TEST(kr6_full_bundle)
   `PG_TEST(dr9_remap_order)
+  `PG_TEST(lsu_mac_bundle)
+  `PG_TEST(lsu_mac_fault)
+  `PG_TEST(lsu_mac_boot_repair)
 `endif
 
   task automatic run_test(string name);

@@ -63,7 +63,7 @@ Release 1.0 contains every feature listed above, and every unit runs at the top 
 | full boot repair of four cores with one fault each, from reset release | 200,000 cycles | 31,959 cycles (40,247 at eight cores) | `make boot-repair-cycles` |
 | 400 MHz on ASAP7 | no negative setup or hold slack at the slow and fast corners | core, minimal cluster and whole default cluster routed with no DRC violation and no negative slack at either corner | `make pnr`, `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` |
 
-The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. On revision 5ba2c78 all 57 top-level runs of the maximal build and all 45 runs of the repair list (`make test-repair`, 14 at the default, 7 at the minimal, 12 at the maximal and 12 at the heterogeneous build) passed as well, in 25 and 32 minutes on two cores.
+The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. On revision 5ba2c78 all 57 top-level runs of the maximal build and all 45 runs of the repair list (`make test-repair`, 14 at the default, 7 at the minimal, 12 at the maximal and 12 at the heterogeneous build) passed as well, in 25 and 32 minutes on two cores. A seed sweep of 1,000 runs at the four builds (`make sweep`, random programs, random faults, interrupts, debug and the load-store MAC tests) found no difference from the model, no failed assertion and no watchdog stop. Its five failures are listed seeds of `irq_precise` and `core_debug` whose random programs cannot give the event the test waits for (`doc/verification.rst`, Tests).
 
 ## Layout
 
@@ -187,4 +187,5 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | layout equivalence of the whole cluster | the routed netlist of the whole default cluster was not proved equal to its RTL: the equivalence check gave no answer within its budget of 3,600 s on four threads (`make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default PNR_BLOCKS=pg_cluster EQ_JOBS=4 EQ_WALL=3600`) and named no differing point. The routed core and minimal cluster are proved equal to their RTL. The fast-corner hold slack of the whole cluster is +5.2 ps, because its detailed routes took about 20 ps of the 25 ps margin |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 14,951 hold buffers (9,312 inserted after the clock tree and 5,639 in the repair after global routing, 10.3% of its cells), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`). The whole default cluster carries 22,652 (15,462 after the clock tree and 7,190 after global routing) with its 25 ps margin |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
+| interrupts behind chained branches | an interrupt is taken only at a bundle boundary that is not directly after a branch or its first delay slot (`doc/isa.rst`), so a loop whose taken branches sit in each other's delay slots is never interrupted, and no time limit bounds the wait. Seed 104 of `irq_precise` in `make sweep` draws such a loop and is listed in `dv/known_failures.txt`, with the other four sweep seeds whose random programs cannot give the event their test waits for |
 | RAM macro branch at larger builds | CI simulates the macro branch of the RAM wrapper at the minimal build (one core, two units), whose program TCM words are 64 bits. The program TCM of six units (192-bit words on 256-bit macros) and of eight units was simulated on the macro models once, outside the make targets, by `smoke`, `isa_mem`, `bank`, `ecc` and `ptcm_span` at one core with eight units and at four cores with six units, and all passed. No make target runs those builds |

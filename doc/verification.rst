@@ -736,9 +736,29 @@ On revision b393582, ``/usr/bin/time make -j2 coverage`` from a clean coverage f
    * - merged
      - 97.0% (1,204 of 1,241)
      - 95.8% (1,584 of 1,654)
-   * - default and maximal builds
+   * - maximal build
      - not measured
      - not measured
+
+The default build was measured on revision 5ba2c78 with the run list of ``dv/coverage.mk``, by ``make -j2 coverage COV_CONFIGS="default minimal hetero"`` on two shared cores, and its figures come from the summary steps of ``make coverage COV_CONFIGS=default`` and ``make coverage COV_CONFIGS="minimal hetero default"`` on the same results. Its verilation took 564 s of CPU time (1,491 s wall) at a peak of 6.7 GB, and its C++ took 688 s of CPU time (1,319 s wall) at 2.0 GB. Its nine runs passed and took 2,304 s of CPU time, of which ``xfer_abort_barrier`` took 550 s, ``router_reroute`` 449 s, ``xfer_abort_burst`` 437 s and ``firewall`` 395 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - points of ``rtl/``
+     - lines
+     - branches
+   * - default build, 9 runs
+     - 87.0% (1,040 of 1,195)
+     - 84.9% (1,404 of 1,654)
+   * - default build and unit runs
+     - 89.8% (1,073 of 1,195)
+     - 89.2% (1,476 of 1,654)
+   * - minimal, heterogeneous and default builds and unit runs
+     - 97.3% (1,209 of 1,243)
+     - 96.3% (1,594 of 1,656)
+
+Over the minimal and heterogeneous builds and the unit runs the same results give 97.0% of lines (1,206 of 1,243) and 95.9% of branches (1,588 of 1,656). The default build adds three line points (``pg_fetch`` and ``pg_xfer``) and six branch points (``pg_ptcm`` and ``pg_router``), and the cover points ``c_ptcm_request_waits`` (reached by ``boot_one_fault_each``) and ``c_repair`` (by ``random1``) of ``pg_frontend_checker``. In these results ``c_path_wait`` of ``pg_cover_router`` and ``c_path_wait`` of ``pg_frontend_checker`` were reached by no run of any build and are not listed in ``dv/known_failures.txt``, so ``make coverage`` fails on them.
 
 Of the 114 cover points of revision b393582, 110 are reached. The other four are listed in ``dv/known_failures.txt``, so the target reports them and does not fail:
 

@@ -584,7 +584,8 @@ package pg_test_pkg;
       return enc_nop();
     endfunction
 
-    function pg_program generate_program(int core_index);
+    // base registers, then random values in every data_reg_step-th data register
+    function void begin_program(int core_index, int data_reg_step);
       int regs[$];
       bit [31:0] values[$];
       prog.init_state();
@@ -594,11 +595,15 @@ package pg_test_pkg;
       values.push_back(STORE_AREA);
       regs.push_back(BASE_EXT);
       values.push_back(SCRATCH_AREA + SCRATCH_STRIDE * core_index);
-      for (int r = FIRST_DATA_REG; r < view.num_regs; r += 3) begin
+      for (int r = FIRST_DATA_REG; r < view.num_regs; r += data_reg_step) begin
         regs.push_back(r);
         values.push_back(rng.next());
       end
       prog.load_constants(regs, values);
+    endfunction
+
+    function pg_program generate_program(int core_index);
+      begin_program(core_index, 3);
       for (int count = 0; count < body_bundles; count++) random_bundle(control_ops, body_bundles - count);
       prog.finish();
       return prog;
@@ -766,20 +771,7 @@ package pg_test_pkg;
     endfunction
 
     function pg_program generate_mac_program(int core_index);
-      int regs[$];
-      bit [31:0] values[$];
-      prog.init_state();
-      regs.push_back(BASE_DATA);
-      values.push_back(DATA_DST);
-      regs.push_back(BASE_STORE);
-      values.push_back(STORE_AREA);
-      regs.push_back(BASE_EXT);
-      values.push_back(SCRATCH_AREA + SCRATCH_STRIDE * core_index);
-      for (int r = FIRST_DATA_REG; r < view.num_regs; r += 2) begin
-        regs.push_back(r);
-        values.push_back(rng.next());
-      end
-      prog.load_constants(regs, values);
+      begin_program(core_index, 2);
       for (int count = 0; count < body_bundles; count++) mac_bundle(control_ops, body_bundles - count);
       prog.finish();
       return prog;

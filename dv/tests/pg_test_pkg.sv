@@ -651,34 +651,21 @@ package pg_test_pkg;
       return enc_accwr(acc, source_register());
     endfunction
 
-    // what each load-store unit gets: 0 memory, 1 MAC class, 2 ALU, 3 NOP
+    // what each load-store unit gets: 0 memory, 1 MAC class, 2 ALU, 3 NOP, by cumulative share
     function void lsu_plan(output int low, output int high);
+      int bounds[8] = '{30, 60, 70, 80, 85, 90, 95, 100};
+      int lows[8] = '{1, 0, 1, 0, 0, 3, 2, 3};
+      int highs[8] = '{0, 1, 1, 0, 3, 1, 0, 3};
       int draw;
       draw = rng.below(100);
-      if (draw < 30) begin
-        low = 1;
-        high = 0;
-      end else if (draw < 60) begin
-        low = 0;
-        high = 1;
-      end else if (draw < 70) begin
-        low = 1;
-        high = 1;
-      end else if (draw < 80) begin
-        low = 0;
-        high = 0;
-      end else if (draw < 85) begin
-        low = 0;
-        high = 3;
-      end else if (draw < 90) begin
-        low = 3;
-        high = 1;
-      end else if (draw < 95) begin
-        low = 2;
-        high = 0;
-      end else begin
-        low = 3;
-        high = 3;
+      low = 3;
+      high = 3;
+      foreach (bounds[i]) begin
+        if (draw < bounds[i]) begin
+          low = lows[i];
+          high = highs[i];
+          break;
+        end
       end
     endfunction
 

@@ -113,12 +113,12 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| CI's top-level runs in the simulator, fresh clone | 110 of 110 pass, no listed known failure | all | `make test` |
-| unit testbench runs | 29 of 29 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of the final tree but for the three cover-point lines of `dv/known_failures.txt` | on two cores (`taskset -c 0,1`, `nproc` 2): 86 minutes 35 seconds, 165 minutes of CPU time. On six cores (`taskset -c 2-7`, at the same time as the two-core run): 47 minutes 37 seconds, 204 minutes of CPU time. Both ran every test, unit run, coverage run, proof and mutant row with the outcomes in this table and then stopped at the coverage summary on three cover points of the newly bound checkers, which are listed since. The summary step passes on that run's data with the list | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
-| line and branch coverage of `rtl/` under Verilator, merged over the minimal build (23 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default and maximal builds not measured | lines 97.0% (1,206 of 1,243), branches 95.8% (1,586 of 1,656); per build minimal 92.5% and 87.9%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6%. 118 of 124 cover points reached, the other 6 listed in `dv/known_failures.txt` with their reasons | 90% each over the four builds, every cover point | `make coverage` |
-| mutants (78 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`) | 64 killed, 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55). M76 is counted as killed from a run of its row alone (`make mutants-pick ROWS=M76`), after the last `make mutants-ci` | every row killed or proved, at most two waived | `make mutants-ci` |
-| router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units in 9 of 9 proofs | all proved | `make formal` |
+| CI's top-level runs in the simulator, fresh clone of revision 4ec3e82 | 132 of 132 pass, no listed known failure | all | `make test` |
+| unit testbench runs, same run | 31 of 31 pass | all | `make unit` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 4ec3e82 with an empty HOME | on two cores (`taskset -c 0,1`, `nproc` 2), with other jobs on the remaining cores: 71 minutes 2 seconds, every step passing. The later commits change documents, the default build's coverage list (not in CI) and the code of the MAC-heavy program generator, whose programs and runs stay the same. A run on revision 5ba2c78 took 73 minutes 1 second and failed at the coverage summary on the router's forwarding-path wait, which `router_split_memory_order` now reaches | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
+| line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (24 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI (Known issues), the maximal build not measured | lines 97.0% (1,206 of 1,243), branches 95.9% (1,588 of 1,656); per build minimal 92.5% and 88.0%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6%. 119 of 124 cover points reached, the other 5 listed in `dv/known_failures.txt` with their reasons | 90% each over the four builds, every cover point | `make coverage` |
+| mutants (78 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 64 killed (M76 by `unit-lsu_macro-1` on the macro models), 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55) | every row killed or proved, at most two waived | `make mutants-ci` |
+| router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 61 runs of `make formal` passed in the same CI run | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
 | crossbar, one core (no request beat lost, duplicated or misrouted, responses in order per initiator, refused bursts reach no target, grant before NUM_INIT-1 other bursts) | refused bursts proved by PDR, grant bound proved at 4, 6 and 10 initiators, beats bounded to 12 cycles and response order to 10 cycles | all proved | `make formal` |
 | firewall rights (program TCM, FMAP, KEY and defect record written only with their right, no register write from a load-store port) | proved by PDR for all six initiators at two cores | all proved | `make formal` |
@@ -177,7 +177,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 
 | item | reason |
 |---|---|
-| CI time | the two-core run of the final tree took 86 minutes 35 seconds, under the 90-minute limit by little, while a six-core run used the other cores. The ten-minute and half-hour aims are missed (47 minutes 37 seconds on six cores). `make coverage` (about 72 minutes of CPU time, of which the heterogeneous build and its runs take about 31) and the default build's top-level runs are the largest parts |
+| CI time | the two-core run of revision 4ec3e82 took 71 minutes 2 seconds, under the 90-minute limit, while other jobs used the remaining cores. The ten-minute and half-hour aims are missed, and no eight-core run of the release tree was timed (47 minutes 37 seconds on six cores for an earlier tree). `make coverage` (about 57 minutes of CPU time in that run, of which the heterogeneous build and its runs take about 26) and the default build's top-level runs are the largest parts |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
 | cover points not reached | 5 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |

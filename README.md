@@ -177,9 +177,9 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 
 | item | reason |
 |---|---|
-| CI time | the two-core run of revision 4ec3e82 took 71 minutes 2 seconds, under the 90-minute limit, while other jobs used the remaining cores. The ten-minute and half-hour aims are missed, and no eight-core run of the release tree was timed (47 minutes 37 seconds on six cores for an earlier tree). `make coverage` (about 57 minutes of CPU time in that run, of which the heterogeneous build and its runs take about 26) and the default build's top-level runs are the largest parts |
+| CI time | the two-core run of revision 4ec3e82 took 71 minutes 2 seconds, under the 90-minute limit, while other jobs used the remaining cores. The ten-minute and half-hour aims are missed, and no eight-core run of the release tree was timed (47 minutes 37 seconds on six cores for an earlier tree). `make coverage` (about 62 minutes of CPU time in that run, of which the heterogeneous build and its runs take about 26) and the default build's top-level runs are the largest parts |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
-| cover points not reached | 5 of 124 cover points, listed in `dv/known_failures.txt` (`make coverage`): an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode |
+| cover points not reached | 5 of 124 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`), with a sixth, a full crossbar route FIFO, that the crossbar unit run reaches with some random initial states only: an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |

@@ -9,10 +9,10 @@ mutant_run = $(mutant_script) run --jobs $(MUTANT_JOBS)
 
 # every row of the table, proofs included
 mutants:
-	$(mutant_run) --all
+	$(mutant_run)
 
-# the proofs alone (or those in ROWS), with no recorded verdict taken over, one make target a proof; their
-# verdicts, keys and times go into the table. mutants-proofs-stale runs only those whose key no longer matches.
+# the proofs alone (or those in ROWS), one make target a proof; their verdicts, keys and times go into
+# the table. mutants-proofs-stale runs only those whose key no longer matches.
 MUTANT_PROOF_OUTCOMES := $(or $(BUILD),build)/mutants/proof_outcomes
 ifneq ($(filter mutants-proofs,$(MAKECMDGOALS)),)
 MUTANT_PROOF_ALL := $(shell awk '!/^#/ { print $$1 }' dv/mutants/proofs.tsv)
@@ -34,7 +34,7 @@ mutants-proofs mutants-proofs-stale: $(foreach row,$(MUTANT_PROOF_ROWS),$(MUTANT
 	@$(if $(MUTANT_PROOF_ROWS),python3 dv/mutants/mutants.py record --outcomes $(MUTANT_PROOF_OUTCOMES) \
 	  $(MUTANT_PROOF_ROWS),echo "mutant proofs: every recorded key matches, none run")
 
-# the proofs that make mutants-ci runs again, printed before any row starts
+# the proofs whose recorded key no longer matches, with the time of their last proof
 mutants-stale:
 	@python3 dv/mutants/mutants.py stale
 
@@ -42,24 +42,26 @@ mutants-stale:
 mutants-pick:
 	$(mutant_script) pick $(ROWS)
 
-# the rows of the units marked in units.tsv: one make target a row, so that they share make's job
-# slots with the other runs, and then one step that writes the table
+# every row of the table, proofs included and none taken over from the table: one make target a row,
+# so that they share make's job slots with the other runs, and then one step that writes the table
+# and counts every row, a row without an outcome file as one without a verdict
 MUTANT_OUTCOMES := $(or $(BUILD),build)/mutants/outcomes
-# the lists are read only for the targets that need them, because working out the proof keys takes a while
 ifneq ($(filter ci mutants-ci,$(MAKECMDGOALS)),)
 MUTANT_CI_ROWS := $(shell python3 dv/mutants/mutants.py list)
-# proofs that must run again and tests at the larger builds
+ifneq ($(.SHELLSTATUS),0)
+$(error the mutant table could not be read: $(MUTANT_CI_ROWS))
+endif
+# the proofs, longest first, and the tests at the larger builds; the ci target starts them first
 MUTANT_CI_LONG := $(foreach row,$(shell python3 dv/mutants/mutants.py list --long),$(MUTANT_OUTCOMES)/$(row).outcome)
 
-$(MUTANT_OUTCOMES)/%.outcome: dv-force | mutants-stale
+$(MUTANT_OUTCOMES)/%.outcome: dv-force
 	@rm -f $@
 	@$(mutant_script) one $* \
-	  --outcomes $(MUTANT_OUTCOMES) --recorded-proofs
+	  --outcomes $(MUTANT_OUTCOMES)
 
 # the catching tests on the tree without a mutant: a kill counts only where its test passes there
 MUTANT_CI_BASELINE := $(shell python3 dv/mutants/mutants.py list --baseline $(or $(BUILD),build))
 endif
 
-mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome) $(MUTANT_CI_BASELINE) | mutants-stale
-	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) --baseline $(or $(BUILD),build) \
-	  $(MUTANT_CI_ROWS)
+mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome) $(MUTANT_CI_BASELINE)
+	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) --baseline $(or $(BUILD),build)

@@ -53,13 +53,13 @@ SKIP = re.compile(r"^\s*(//|`|input|output|parameter|localparam|module|endmodule
 
 
 def units():
-    """Unit name -> (file globs, catching tests cheapest first, in CI) from units.tsv."""
+    """Unit name -> (file globs, catching tests cheapest first) from units.tsv."""
     table = {}
     with open(Path(__file__).resolve().parent / "units.tsv") as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if not row or row[0].startswith("#"):
                 continue
-            table[row[0]] = (row[1].split(), row[2].split(), row[3] == "yes")
+            table[row[0]] = (row[1].split(), row[2].split())
     return table
 
 
@@ -69,7 +69,7 @@ def unit_files(globs):
 
 def unit_of(name):
     """The unit whose files hold name."""
-    found = [unit for unit, (globs, _, _) in units().items() if name in unit_files(globs)]
+    found = [unit for unit, (globs, _) in units().items() if name in unit_files(globs)]
     if len(found) != 1:
         raise SystemExit(f"{name} is in {len(found)} units of units.tsv, it must be in exactly one")
     return found[0]
@@ -173,7 +173,7 @@ def draw_rows(count, seed, only, names, since):
             unit_of(name)
     per_kind = {"control": count // 2, "data": count - count // 2}
     pool = {"control": [], "data": []}
-    for unit, (globs, test, _) in table.items():
+    for unit, (globs, test) in table.items():
         files = [name for name in unit_files(globs) if not names or name in names]
         for place in candidates(files, since):
             name, number = place.rsplit(":", 1)
@@ -624,18 +624,22 @@ def recorded_time(row):
     return f"{match.group(1)} s wall" + (f", {match.group(2)} s CPU" if match.group(2) else "")
 
 
+def recorded_wall(row):
+    match = RECORDED_TIME.search(row["note"].partition("; ")[0])
+    return int(match.group(1)) if match else None
+
+
 def stale(rows, quiet):
-    """Prints the proof rows whose recorded verdict no longer holds under their key, and so run again."""
+    """Prints the proof rows whose recorded verdict no longer holds under their key."""
     proven = proofs()
     chosen = [row for row in rows if row["id"] in proven and not recorded(row, proven)]
     if quiet:
         print(" ".join(row["id"] for row in chosen))
         return 0
     if not chosen:
-        print("mutant proofs: every recorded key matches, no proof runs again")
+        print("mutant proofs: every recorded key matches")
         return 0
-    print(f"mutant proofs: {len(chosen)} keys no longer match, so these proofs run again "
-          f"(time of the last recorded proof):")
+    print(f"mutant proofs: {len(chosen)} recorded keys no longer match (time of the last recorded proof):")
     for row in chosen:
         print(f"  {row['id']} {row['file']}:{row['line']} on {proven[row['id']][0]}: {recorded_time(row)}")
     return 0
@@ -658,21 +662,30 @@ def depending(names):
     return 0
 
 
-def outcome_of(row, timeout, pattern, proven, recorded_proofs, cpu=True):
-    """Outcome of one row and whether it was taken over from the table."""
-    if recorded_proofs:
-        # proofs take minutes each, so a quick run keeps a verdict recorded under the same key
-        note = recorded(row, proven)
-        if note:
-            return note.partition("; ")[0], True
-    return attempt(row, timeout, pattern, proven.get(row["id"]), cpu), False
+def outcome_of(row, timeout, pattern, proven, cpu=True):
+    """Outcome of one row, from its proof where proofs.tsv has one and from its catching test otherwise.
+    A recorded verdict is never taken over."""
+    if row["test"] == "proof" and row["id"] not in proven:
+        return "no verdict: the row names a proof and proofs.tsv has none for it"
+    return attempt(row, timeout, pattern, proven.get(row["id"]), cpu)
 
 
-def selection(rows, selected, run_all):
-    table = units()
+def longest_first(rows, proven):
+    """The rows that take longest, in the order to start them, and the others. Proofs come first,
+    the longest recorded proof first and one with no recorded time ahead of them, then the tests at
+    the larger builds."""
+    proofs_first = sorted((row for row in rows if row["id"] in proven),
+                          key=lambda row: -(recorded_wall(row) or float("inf")))
+    larger = [row for row in rows if row["id"] not in proven and row["test"].endswith(("-default", "-maximal"))]
+    long = proofs_first + larger
+    return long, [row for row in rows if row not in long]
+
+
+def selection(rows, selected):
+    """Every row of the table, or the rows named in selected."""
     if selected:
         return [row for row in rows if row["id"] in selected]
-    return [row for row in rows if run_all or table.get(row["unit"], (None, None, False))[2]]
+    return list(rows)
 
 
 def known_open():
@@ -697,9 +710,10 @@ def summary(rows, chosen, outcomes):
         write_table([changed.get(row["id"], row) for row in read_table()])
     killed = sum(outcome.startswith("killed") for outcome in outcomes)
     equivalent = sum(outcome.startswith("equivalent") for outcome in outcomes)
+    different = sum(outcome.startswith("not equivalent") for outcome in outcomes)
     survived = [row for row, outcome in zip(chosen, outcomes) if outcome == "survived"]
     waived = sum(bool(waiver(row["note"])) for row in survived)
-    other = len(chosen) - killed - equivalent - len(survived)
+    other = len(chosen) - killed - equivalent - different - len(survived)
     listed = known_open()
     unexpected = 0
     for row, outcome in zip(chosen, outcomes):
@@ -713,8 +727,10 @@ def summary(rows, chosen, outcomes):
             print(f"open: {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
     known = sum(1 for row, outcome in zip(chosen, outcomes) if row["id"] in listed and not (
         outcome.startswith(("killed", "equivalent")) or (outcome == "survived" and waiver(row["note"]))))
-    print(f"mutants: {len(chosen)} rows, {killed} killed, {equivalent} proven equivalent, "
-          f"{len(survived)} survived ({waived} waived), {other} without a verdict, {known} open rows listed as known")
+    whole = "" if len(chosen) == len(rows) else f" of the {len(rows)} in the table"
+    print(f"mutants: {len(chosen)} rows{whole}, {killed} killed, {equivalent} proven equivalent, "
+          f"{len(survived)} survived ({waived} waived), {different} not equivalent, {other} without a verdict, "
+          f"{known} open rows listed as known")
     return 0 if unexpected == 0 else 1
 
 
@@ -726,49 +742,63 @@ def checked_waivers(rows):
     return True
 
 
-def checked_selection(rows, selected, run_all):
-    """The selected rows, or none where no row is selected or too many rows are waived."""
-    chosen = selection(rows, selected, run_all)
-    if not chosen:
-        print("no rows selected")
-        return []
-    if not checked_waivers(rows):
-        return []
-    return chosen
+def checked_table(rows):
+    """False, with the reasons printed, where an id is on several rows or a proof has no row, because
+    then outcomes would be written to the wrong row or a row's count would be lost."""
+    ids = [row["id"] for row in rows]
+    repeated = sorted({name for name in ids if ids.count(name) > 1})
+    if repeated:
+        print(f"ids on more than one row of the table: {' '.join(repeated)}")
+    orphans = sorted(set(proofs()) - set(ids))
+    if orphans:
+        print(f"proofs.tsv names rows that the table does not have: {' '.join(orphans)}")
+    return not repeated and not orphans
 
 
-def run(selected, timeout, run_all, jobs, recorded_proofs):
+def checked_selection(rows, selected):
+    """The selected rows, or every row without a selection. None where an id is unknown or on several
+    rows, or where too many rows are waived."""
+    if not rows:
+        print("the table has no rows")
+        return []
+    unknown = sorted(set(selected) - {row["id"] for row in rows})
+    if unknown:
+        print(f"no such rows: {' '.join(unknown)}")
+        return []
+    if not checked_table(rows) or not checked_waivers(rows):
+        return []
+    return selection(rows, selected)
+
+
+def run(selected, timeout, jobs):
     pattern = build_error_pattern()
     if not pattern:
         return 2
     rows = read_table()
-    chosen = checked_selection(rows, selected, run_all)
+    chosen = checked_selection(rows, selected)
     if not chosen:
         return 2
 
     proven = proofs()
     # the catching tests must pass without a mutant, or their kills count for nothing
     failing = set()
-    for test in sorted({row["test"] for row in chosen if row["id"] not in proven}):
+    for test in sorted({row["test"] for row in chosen if row["id"] not in proven and row["test"] != "proof"}):
         if subprocess.run(["make", "-s", test], cwd=ROOT, capture_output=True).returncode:
             failing.add(test)
             print(f"{test} fails without a mutant, so its kills are no verdict")
     lock = threading.Lock()
-    # proofs take longest, so they start first
-    chosen.sort(key=lambda row: row["id"] not in proven)
+    long, other = longest_first(chosen, proven)
+    chosen = long + other
 
     def one(row):
-        outcome, kept = outcome_of(row, timeout, pattern, proven, recorded_proofs, jobs == 1)
+        outcome = outcome_of(row, timeout, pattern, proven, jobs == 1)
         if outcome == f"killed by {row['test']}" and row["test"] in failing:
             outcome = f"no verdict: {row['test']} fails without the mutant"
         reason = kept_remark(row["note"], outcome)
         with lock:
-            if kept:
-                print(f"{row['id']} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
-            else:
-                row["note"] = outcome + (f"; {reason}" if reason else "")
-                update_row(row)
-                print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['note']}", flush=True)
+            row["note"] = outcome + (f"; {reason}" if reason else "")
+            update_row(row)
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['note']}", flush=True)
         return outcome
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -780,7 +810,7 @@ def outcome_file(folder, row_id):
     return Path(folder) / f"{row_id}.outcome"
 
 
-def run_one(row_id, timeout, folder, recorded_proofs):
+def run_one(row_id, timeout, folder):
     """One row, for a make target: the outcome goes into a file, and the table is left alone."""
     pattern = build_error_pattern()
     if not pattern:
@@ -790,14 +820,11 @@ def run_one(row_id, timeout, folder, recorded_proofs):
         print(f"{row_id}: no such row")
         return 2
     row = rows[0]
-    outcome, kept = outcome_of(row, timeout, pattern, proofs(), recorded_proofs)
+    outcome = outcome_of(row, timeout, pattern, proofs())
     path = outcome_file(folder, row_id)
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text(outcome + "\n")
-    if kept:
-        print(f"{row_id} {row['unit']}: proof not run again, recorded: {row['note']}", flush=True)
-    else:
-        print(f"{row_id} {row['unit']} {row['file']}:{row['line']}: {outcome}", flush=True)
+    print(f"{row_id} {row['unit']} {row['file']}:{row['line']}: {outcome}", flush=True)
     return 0
 
 
@@ -822,10 +849,11 @@ def checked_kill(outcome, build):
     return outcome
 
 
-def record(selected, run_all, folder, build):
-    """Collects the outcome files of the selected rows into the table; a missing one is no verdict."""
+def record(selected, folder, build):
+    """Collects the outcome files of the selected rows, or of every row, into the table; a missing
+    one is no verdict."""
     rows = read_table()
-    chosen = checked_selection(rows, selected, run_all)
+    chosen = checked_selection(rows, selected)
     if not chosen:
         return 2
     outcomes = []
@@ -849,11 +877,7 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
     run_parser.add_argument("--jobs", type=int, default=4, help="rows run at once")
-    run_parser.add_argument("--all", action="store_true")
-    run_parser.add_argument("--recorded-proofs", action="store_true",
-                            help="keep the recorded verdict of rows proved equivalent")
-    list_parser = sub.add_parser("list", help="ids of the rows of the units in CI, or of every row")
-    list_parser.add_argument("--all", action="store_true")
+    list_parser = sub.add_parser("list", help="ids of every row, the longest first")
     list_parser.add_argument("--long", action="store_true", help="only the rows that are expected to run long")
     list_parser.add_argument("--baseline", help="result files, below this build folder, of the catching tests")
     stale_parser = sub.add_parser("stale", help="proof rows whose recorded key no longer matches")
@@ -869,11 +893,9 @@ def main():
     one_parser.add_argument("id")
     one_parser.add_argument("--outcomes", required=True)
     one_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds")
-    one_parser.add_argument("--recorded-proofs", action="store_true")
     record_parser = sub.add_parser("record", help="outcome files of the selected rows into the table")
     record_parser.add_argument("ids", nargs="*")
     record_parser.add_argument("--outcomes", required=True)
-    record_parser.add_argument("--all", action="store_true")
     record_parser.add_argument("--baseline", help="build folder whose results of the catching tests, run "
                                "without a mutant, must pass for a kill to count")
     args = parser.parse_args()
@@ -883,22 +905,21 @@ def main():
         draw(args.count, args.seed, args.units, args.files, args.since)
         return 0
     if args.command == "list":
-        chosen = selection(read_table(), [], args.all)
+        rows = read_table()
+        if not checked_table(rows):
+            return 2
         proven = proofs()
         if args.baseline:
-            tests = sorted({row["test"] for row in chosen if row["id"] not in proven})
+            tests = sorted({row["test"] for row in rows if row["id"] not in proven and row["test"] != "proof"})
             print(" ".join(str(baseline_result(test, args.baseline)) for test in tests))
             return 0
-        # proofs that must run again and tests at the larger builds take longest; the keys are only
-        # worked out for --long, because make reads the plain list on every call
-        long = [row for row in chosen if (row["id"] in proven and (not args.long or not recorded(row, proven))) or
-                (row["id"] not in proven and row["test"].endswith(("-default", "-maximal")))]
-        print(" ".join(row["id"] for row in (long if args.long else long + [row for row in chosen if row not in long])))
+        long, other = longest_first(rows, proven)
+        print(" ".join(row["id"] for row in (long if args.long else long + other)))
         return 0
     if args.command == "one":
-        return run_one(args.id, args.timeout, args.outcomes, args.recorded_proofs)
+        return run_one(args.id, args.timeout, args.outcomes)
     if args.command == "stale":
-        return stale(selection(read_table(), [], False), args.ids)
+        return stale(read_table(), args.ids)
     if args.command == "depends":
         return depending(args.files)
     if args.command == "follow":
@@ -906,8 +927,8 @@ def main():
     if args.command == "pick":
         return pick(args.ids, args.tests, args.timeout)
     if args.command == "record":
-        return record(args.ids, args.all, args.outcomes, args.baseline)
-    return run(args.ids, args.timeout, args.all, args.jobs, args.recorded_proofs)
+        return record(args.ids, args.outcomes, args.baseline)
+    return run(args.ids, args.timeout, args.jobs)
 
 
 if __name__ == "__main__":

@@ -44,7 +44,8 @@ mutants-pick:
 
 # every row of the table, proofs included and none taken over from the table: one make target a row,
 # so that they share make's job slots with the other runs, and then one step that writes the table
-# and counts every row, a row without an outcome file as one without a verdict
+# and counts every row, a row without an outcome file as one without a verdict. A proof's times
+# change at every run, so they are written only with a new verdict or key.
 MUTANT_OUTCOMES := $(or $(BUILD),build)/mutants/outcomes
 ifneq ($(filter ci mutants-ci,$(MAKECMDGOALS)),)
 MUTANT_CI_ROWS := $(shell python3 dv/mutants/mutants.py list)
@@ -64,4 +65,4 @@ MUTANT_CI_BASELINE := $(shell python3 dv/mutants/mutants.py list --baseline $(or
 endif
 
 mutants-ci: $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_OUTCOMES)/$(row).outcome) $(MUTANT_CI_BASELINE)
-	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) --baseline $(or $(BUILD),build)
+	@python3 dv/mutants/mutants.py record --outcomes $(MUTANT_OUTCOMES) --baseline $(or $(BUILD),build) --keep-times

@@ -699,10 +699,13 @@ def known_open():
     return listed
 
 
-def summary(rows, chosen, outcomes):
+def summary(rows, chosen, outcomes, keep_times=False):
     """Writes the outcomes into the table, prints the counts and returns the exit code.
-    A row left open fails, unless the known-failures file lists it."""
+    A row left open fails, unless the known-failures file lists it. With keep_times, a proof whose
+    verdict and key are as recorded keeps its recorded times, so that a run leaves the table as it was."""
     for row, outcome in zip(chosen, outcomes):
+        if keep_times and RECORDED_TIME.sub("", outcome) == RECORDED_TIME.sub("", row["note"].partition("; ")[0]):
+            continue
         reason = kept_remark(row["note"], outcome)
         row["note"] = outcome + (f"; {reason}" if reason else "")
     with table_lock():
@@ -849,7 +852,7 @@ def checked_kill(outcome, build):
     return outcome
 
 
-def record(selected, folder, build):
+def record(selected, folder, build, keep_times):
     """Collects the outcome files of the selected rows, or of every row, into the table; a missing
     one is no verdict."""
     rows = read_table()
@@ -861,7 +864,7 @@ def record(selected, folder, build):
         path = outcome_file(folder, row["id"])
         outcome = path.read_text().strip() if path.exists() else "no verdict: the row did not run"
         outcomes.append(checked_kill(outcome, build) if build else outcome)
-    return summary(rows, chosen, outcomes)
+    return summary(rows, chosen, outcomes, keep_times)
 
 
 def main():
@@ -898,6 +901,8 @@ def main():
     record_parser.add_argument("--outcomes", required=True)
     record_parser.add_argument("--baseline", help="build folder whose results of the catching tests, run "
                                "without a mutant, must pass for a kill to count")
+    record_parser.add_argument("--keep-times", action="store_true",
+                               help="keep the recorded times of a proof whose verdict and key are unchanged")
     args = parser.parse_args()
     if args.command == "draw":
         if args.since and not args.files:
@@ -927,7 +932,7 @@ def main():
     if args.command == "pick":
         return pick(args.ids, args.tests, args.timeout)
     if args.command == "record":
-        return record(args.ids, args.outcomes, args.baseline)
+        return record(args.ids, args.outcomes, args.baseline, args.keep_times)
     return run(args.ids, args.timeout, args.jobs)
 
 

@@ -490,6 +490,33 @@ def prove(row, workdir, top, parameters, cut, options, timeout):
     return f"no verdict: proof on {top}{setting} ended {verdict}"
 
 
+# a testbench reports a file or port that it cannot use as a failed check, which tells nothing of the design
+SETUP_FAILURE = re.compile(r"\bcannot (open|write|listen)\b")
+
+
+def failure_of(log, name, pattern):
+    """Outcome of a failed run from its log: a kill only where a check of the testbench failed. The
+    simulator's messages for a failed check and for its own faults are given by SIM_CHECK_PATTERN and
+    SIM_NO_VERDICT_PATTERN."""
+    checks = os.environ.get("SIM_CHECK_PATTERN")
+    faults = os.environ.get("SIM_NO_VERDICT_PATTERN")
+    if not checks or not faults:
+        return "no verdict: SIM_CHECK_PATTERN or SIM_NO_VERDICT_PATTERN is not set, so a kill cannot be told"
+    if re.search(pattern, log, re.M):
+        return f"build error in {name}, not a kill"
+    if re.search(faults, log, re.M):
+        return f"no verdict: the simulator faulted or could not open a file in {name}"
+
+    # a run ended by a signal (a crash, the kernel's out-of-memory killer) leaves no failed check
+    first = re.search(checks, log, re.M)
+    if not first:
+        return f"no verdict: {name} failed with no failed check in its log"
+    line = log[first.start():].partition("\n")[0]
+    if SETUP_FAILURE.search(line):
+        return f"no verdict: {name} could not open a file or port"
+    return f"killed by {name}"
+
+
 def run_test(workdir, test, timeout, pattern):
     """Outcome of one test in a mutated copy."""
     # the per-run limit of make is kept above the row's own limit, so that a time-out is always seen
@@ -512,9 +539,7 @@ def run_test(workdir, test, timeout, pattern):
         return "survived" if not failed else "no verdict: make passed with a failing run"
     if not failed:
         return "no verdict: make failed before any run"
-    if re.search(pattern, failed[0].with_suffix(".log").read_text(errors="replace"), re.M):
-        return f"build error in {run_name(failed[0], build)}, not a kill"
-    return f"killed by {run_name(failed[0], build)}"
+    return failure_of(failed[0].with_suffix(".log").read_text(errors="replace"), run_name(failed[0], build), pattern)
 
 
 def attempt(row, timeout, pattern, proof, cpu=True):

@@ -524,7 +524,8 @@ def run_test(workdir, test, timeout, pattern):
     build = workdir / "build"
     for result in build.rglob("*.result"):
         result.unlink()
-    command = ["make", "-s", "BUILD=build", "DV_MODELS=", f"DV_TIMEOUT={timeout + 300}", test]
+    command = ["make", "-s", "BUILD=build", "DV_MODELS=", f"DV_TIMEOUT={timeout + 300}",
+               f"UNIT_TIMEOUT={timeout + 300}", test]
     returncode = limited(command, workdir, workdir / "mutant.log", timeout, build)
     if returncode is None:
         return f"time-out after {timeout} s, not a kill"

@@ -1,4 +1,5 @@
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
+UNIT_TIMEOUT ?= 900
 
 UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 lsu_macro-1 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
   xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xfer-1 xfer-2 model-1
@@ -71,7 +72,7 @@ unit: $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(run).result)
 
 $(UNIT_BUILD)/%.result: dv-force
 	@mkdir -p $(@D)
-	@if timeout 900 $(call sim_run,$(UNIT_LIST_$(call unit_name,$*)),$(UNIT_TOP_$(call unit_name,$*)),$(call unit_seed,$*),+seed=$(call unit_seed,$*) $(UNIT_ARGS_$(call unit_name,$*))) \
+	@if timeout $(UNIT_TIMEOUT) $(call sim_run,$(UNIT_LIST_$(call unit_name,$*)),$(UNIT_TOP_$(call unit_name,$*)),$(call unit_seed,$*),+seed=$(call unit_seed,$*) $(UNIT_ARGS_$(call unit_name,$*))) \
 	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
 	@echo "unit $*: $$(cat $@)"
 

@@ -1,7 +1,7 @@
 # one-line RTL mutants: these are deliberate test bugs, each applied to a copy of the tree under build/mutants.
 # A row runs the one test named in its test column, or its equivalence proof (proofs.tsv).
 
-.PHONY: mutants mutants-ci mutants-proofs mutants-proofs-stale mutants-stale mutants-pick
+.PHONY: mutants mutants-ci mutants-proofs mutants-proofs-stale mutants-stale mutants-pick mutants-proof-check
 
 MUTANT_JOBS ?= 2
 mutant_script = SIM_BUILD_ERROR_PATTERN='$(SIM_BUILD_ERROR_PATTERN)' python3 dv/mutants/mutants.py
@@ -33,6 +33,11 @@ $(MUTANT_PROOF_OUTCOMES)/%.outcome: dv-force
 mutants-proofs mutants-proofs-stale: $(foreach row,$(MUTANT_PROOF_ROWS),$(MUTANT_PROOF_OUTCOMES)/$(row).outcome)
 	@$(if $(MUTANT_PROOF_ROWS),python3 dv/mutants/mutants.py record --outcomes $(MUTANT_PROOF_OUTCOMES) \
 	  $(MUTANT_PROOF_ROWS),echo "mutant proofs: every recorded key matches, none run")
+
+# the proof method on two small design pairs: one differs only from a nonzero start of an unreset
+# register and must be found not equivalent, the other must be proved from any common start
+mutants-proof-check:
+	@python3 dv/mutants/proof_check.py
 
 # the proofs that make mutants-ci runs again, printed before any row starts
 mutants-stale:

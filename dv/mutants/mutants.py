@@ -387,7 +387,7 @@ def proof_key(row, top, parameters, cut, options):
     for part in ([row["file"], row["line"], row["old"], row["new"], top] + list(parameters) + ["|"] + list(cut) +
                  ["|"] + list(options) +
                  [rtl_digest(top, cut), inspect.getsource(design_script), inspect.getsource(prove),
-                  inspect.getsource(abc_proof),
+                  inspect.getsource(abc_proof), inspect.getsource(miter_bits), inspect.getsource(common_start),
                   tool_version()]):
         digest.update(part.encode() + b"\0")
     return digest.hexdigest()[:12]
@@ -428,30 +428,178 @@ def abc_proof(folder, model, timeout):
     return "PASS" if "Property proved" in text else "FAIL" if "was asserted in frame" in text else "ERROR"
 
 
-def prove(row, workdir, top, parameters, cut, options, timeout):
-    """Sequential equivalence of the original and the mutated module, from reset.
+STATE_CELLS = ("$dff", "$adff")
+COPY = re.compile(r"^(?:\$flatten\\)?(gold|gate)\.")
 
-    Both copies are flattened into one miter whose inputs are shared. The wrapper holds rst_n low
-    in the first cycle, registers without a reset and undefined constants are zero in both copies,
-    and the outputs are compared in every cycle. SymbiYosys checks the first cycle and writes the
-    AIGER model, and ABC proves it: signal correspondence first merges the registers that hold the
-    same value in both copies, and PDR then searches for an inductive invariant on what is left.
+
+def miter_bits(module):
+    """Flip-flop output bits of each copy of the flattened miter, with the names and offsets that the
+    bits carry in their copy, and the cell that drives each bit. Other state cells are returned apart."""
+    names = {"gold": {}, "gate": {}}
+    for name, net in module["netnames"].items():
+        match = COPY.match(name)
+        if match:
+            for offset, bit in enumerate(net["bits"]):
+                names[match.group(1)].setdefault(bit, set()).add((name[match.end():], offset))
+    state = {"gold": {}, "gate": {}}
+    other = []
+    for name, cell in module["cells"].items():
+        match = COPY.match(name)
+        if not cell["type"].startswith("$") or ("Q" not in cell["connections"] and
+                                                not cell["type"].startswith("$mem")):
+            continue
+        if cell["type"] not in STATE_CELLS or not match:
+            other.append(f"{cell['type']} {name}")
+            continue
+        for bit in cell["connections"]["Q"]:
+            if isinstance(bit, int):
+                state[match.group(1)][bit] = name
+    return names, state, other
+
+
+def common_start(module):
+    """Frees every initial value of the miter and starts each gate flip-flop at the value of the gold
+    flip-flop of the same name. Returns a summary for the proof's log.
+
+    Each paired gate bit is read through a multiplexer that gives the gold bit while neither flip-flop
+    has seen an edge of its own clock or its asynchronous reset, which a flag per clock and reset
+    records. Every load of the gate bit, its own next state included, sees the gold value until then,
+    so the gate flip-flop's own initial value is never observed. A bit that pairs with no bit, or with
+    several, keeps a free initial value of its own."""
+    nets, cells = module["netnames"], module["cells"]
+    freed = sum(net.get("attributes", {}).pop("init", None) is not None for net in nets.values())
+    names, state, other = miter_bits(module)
+
+    by_name = {}
+    for bit in state["gold"]:
+        for alias in names["gold"].get(bit, ()):
+            by_name.setdefault(alias, set()).add(bit)
+    pairs = {}
+    for bit in state["gate"]:
+        found = {gold for alias in names["gate"].get(bit, ()) for gold in by_name.get(alias, ())}
+        if len(found) == 1:
+            pairs[bit] = found.pop()
+    claimed = {}
+    for gold in pairs.values():
+        claimed[gold] = claimed.get(gold, 0) + 1
+    pairs = {gate: gold for gate, gold in pairs.items() if claimed[gold] == 1}
+
+    counter = [max([bit for net in nets.values() for bit in net["bits"] if isinstance(bit, int)] +
+                   [bit for cell in cells.values() for bits in cell["connections"].values()
+                    for bit in bits if isinstance(bit, int)]) + 1]
+
+    def number(value):
+        return format(value, "032b")
+
+    def net(label, width, init=None):
+        bits = list(range(counter[0], counter[0] + width))
+        counter[0] += width
+        nets[f"start_{label}_{bits[0]}"] = {"hide_name": 0, "bits": bits,
+                                            "attributes": {"init": init} if init else {}}
+        return bits
+
+    def add(kind, parameters, connections, outputs):
+        directions = {port: "output" if port in outputs else "input" for port in connections}
+        cells[f"$start${kind[1:]}${connections[outputs[0]][0]}"] = {
+            "hide_name": 1, "type": kind, "parameters": parameters, "attributes": {},
+            "port_directions": directions, "connections": connections}
+
+    # first-edge flags, one per clock and asynchronous reset
+    flags = {}
+
+    def flag(cell):
+        parameters, connections = cell["parameters"], cell["connections"]
+        key = (cell["type"], tuple(connections["CLK"]), parameters["CLK_POLARITY"],
+               tuple(connections.get("ARST", ())), parameters.get("ARST_POLARITY"))
+        if key not in flags:
+            bit = net("pending", 1, "1")
+            fields = {"CLK_POLARITY": parameters["CLK_POLARITY"], "WIDTH": number(1)}
+            ports = {"CLK": connections["CLK"], "D": ["0"], "Q": bit}
+            if cell["type"] == "$adff":
+                fields.update(ARST_POLARITY=parameters["ARST_POLARITY"], ARST_VALUE="0")
+                ports["ARST"] = connections["ARST"]
+            add(cell["type"], fields, ports, ("Q",))
+            flags[key] = bit
+        return flags[key]
+
+    selects = {}
+
+    def select(gate_flag, gold_flag):
+        key = (gate_flag[0], gold_flag[0])
+        if key not in selects:
+            bit = net("select", 1)
+            add("$and", {"A_SIGNED": number(0), "A_WIDTH": number(1), "B_SIGNED": number(0),
+                         "B_WIDTH": number(1), "Y_WIDTH": number(1)},
+                {"A": gate_flag, "B": gold_flag, "Y": bit}, ("Y",))
+            selects[key] = bit
+        return selects[key]
+
+    # gate flip-flops read through the multiplexers
+    for name in sorted({state["gate"][bit] for bit in pairs}):
+        cell = cells[name]
+        groups = {}
+        output = cell["connections"]["Q"]
+        for index, bit in enumerate(output):
+            if bit in pairs:
+                chosen = select(flag(cell), flag(cells[state["gold"][pairs[bit]]]))
+                groups.setdefault(chosen[0], []).append(index)
+        for chosen, indices in groups.items():
+            raw = net("raw", len(indices))
+            shown = [output[index] for index in indices]
+            for index, bit in zip(indices, raw):
+                output[index] = bit
+            add("$mux", {"WIDTH": number(len(indices))},
+                {"A": raw, "B": [pairs[bit] for bit in shown], "S": [chosen], "Y": shown}, ("Y",))
+
+    lonely_gate = sorted({state["gate"][bit] for bit in state["gate"] if bit not in pairs})
+    lonely_gold = sorted({state["gold"][bit] for bit in state["gold"] if bit not in set(pairs.values())})
+    lines = [f"initial values freed: {freed} nets",
+             f"gate flip-flop bits starting at the gold value: {len(pairs)} of {len(state['gate'])}",
+             f"gold flip-flop bits without a gate pair: {len(state['gold']) - len(pairs)}",
+             f"first-edge flags: {len(flags)}"]
+    lines += [f"gate cell with unpaired bits, free start: {name}" for name in lonely_gate]
+    lines += [f"gold cell with unpaired bits, free start: {name}" for name in lonely_gold]
+    lines += [f"other state cell, free start: {entry}" for entry in other]
+    return "\n".join(lines) + "\n"
+
+
+def prove(row, workdir, top, parameters, cut, options, timeout, gold=ROOT):
+    """Sequential equivalence of the original (gold) and the mutated module, from one common free start.
+
+    Both copies are flattened into one miter whose inputs are shared. Every flip-flop and memory word
+    starts free, and each gate flip-flop starts at the value of the gold flip-flop of the same name
+    (common_start). The wrapper holds rst_n low in the first cycle, undriven nets and undefined
+    constants are zero in both copies, and the outputs are compared in every cycle, the first
+    included. SymbiYosys checks the first cycle and writes the AIGER model, in which every free
+    initial value is an input read in the first cycle only and every latch starts at zero, the form
+    that ABC's fold, scorr and pdr take. ABC proves it: signal correspondence first merges the
+    registers that hold the same value in both copies, and PDR then searches for an inductive
+    invariant on what is left.
     """
     folder = workdir / "proof"
     folder.mkdir()
     key = proof_key(row, top, parameters, cut, options)
-    script = (design_script(ROOT, top, parameters, cut, options, "gold") +
+    script = (design_script(gold, top, parameters, cut, options, "gold") +
               design_script(workdir, top, parameters, cut, options, "gate") +
               "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
               "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\n"
-              "setundef -undriven -zero\nsetundef -init -zero\nwrite_rtlil miter.il\nwrite_json miter.json\n")
+              "setundef -undriven -zero\ndffunmap\nwrite_json miter_free.json\n")
     (folder / "miter.ys").write_text(script)
     if subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=folder, capture_output=True).returncode:
         return "no verdict: the miter did not build"
-    ports = json.loads((folder / "miter.json").read_text())["modules"]["miter"]["ports"]
+    design = json.loads((folder / "miter_free.json").read_text())
+    module = design["modules"]["miter"]
+    (folder / "start.log").write_text(common_start(module))
+    (folder / "miter_start.json").write_text(json.dumps(design))
+    (folder / "start.ys").write_text("read_json miter_start.json\nhierarchy -top miter\ncheck\n"
+                                     "write_rtlil miter.il\n")
+    if subprocess.run(["yosys", "-q", "-l", "start_build.log", "start.ys"], cwd=folder,
+                      capture_output=True).returncode:
+        return "no verdict: the miter with a common start did not build"
+    ports = module["ports"]
     if "in_clk" not in ports:
         return f"no verdict: {top} has no clk"
-    # a top without rst_n starts from its zero initial state alone
+    # a top without rst_n starts from its free common state alone
     reset = "in_rst_n" in ports
     inputs = [(name, len(port["bits"])) for name, port in ports.items()
               if port["direction"] == "input" and name not in ("in_clk", "in_rst_n")]
@@ -483,7 +631,7 @@ def prove(row, workdir, top, parameters, cut, options, timeout):
     setting = f" without {' '.join(cut)}" if cut else ""
     setting += f" ({', '.join(list(parameters) + list(options))})" if parameters or options else ""
     if verdict == "PASS":
-        start = "from reset" if reset else "from the zero state"
+        start = "from a common free start and reset" if reset else "from a common free start"
         return f"equivalent: proven {start} on {top}{setting}, key {key}"
     if verdict == "FAIL":
         return f"not equivalent: the proof on {top}{setting} found a difference"

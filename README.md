@@ -106,6 +106,7 @@ Outside CI:
 | `make selftest-topoff-boot` | a boot at the default build with a shifter netlist fault that only the top-off patterns find, which diagnosis must localize |
 | `make mutants`, `make mutants-proofs`, `make mutants-pick ROWS=...` | the whole mutant table, its equivalence proofs, and the search for the cheapest catching test of new rows. Rows for new lines are drawn with `python3 dv/mutants/mutants.py draw N --files FILE... --since REV` and committed before they run |
 | `make mutants-proofs-stale` | only the equivalence proofs whose recorded key no longer matches, which an RTL change causes; `make mutants-stale` lists them with the time of their last proof |
+| `make mutants-proof-check` | the equivalence proof's method on two small design pairs, one that differs only from a nonzero start of a register without a reset and one that is equivalent from any common start. It fails unless both verdicts come out as expected, with and without the multiclock option |
 
 The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1, 2, 32), maximal (8, 8, 64) and heterogeneous (3 cores, 4 units, 32 registers, core 1 with a single multiplier). The macro build is the minimal build on the simulation models of the ASAP7 RAM macros (`PG_ASAP7_MACROS`), which synthesis and layout read.
 

@@ -6,8 +6,8 @@ module pg_start_check (
 );
 
   // no reset, so it keeps its start value until a clear
-  reg  [3:0] spare_reg;
-  reg        busy_reg;
+  reg [3:0] spare_reg;
+  reg       busy_reg;
 
   always @(posedge clk) begin
     if (clear) begin

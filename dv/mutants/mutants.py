@@ -463,9 +463,10 @@ def common_start(module):
 
     Each paired gate bit is read through a multiplexer that gives the gold bit while neither flip-flop
     has seen an edge of its own clock or its asynchronous reset, which a flag per clock and reset
-    records. Every load of the gate bit, its own next state included, sees the gold value until then,
-    so the gate flip-flop's own initial value is never observed. A bit that pairs with no bit, or with
-    several, keeps a free initial value of its own."""
+    records. Every load of the gate bit, its own next state included, sees the gold value until then.
+    Where both have the same clock and reset, the gate flip-flop's own initial value is never observed.
+    Where the gold one is clocked first, the gate one shows its own free value, which only adds
+    behaviour. A bit that pairs with no bit, or with several, keeps a free initial value of its own."""
     nets, cells = module["netnames"], module["cells"]
     freed = sum(net.get("attributes", {}).pop("init", None) is not None for net in nets.values())
     names, state, other = miter_bits(module)
@@ -509,8 +510,9 @@ def common_start(module):
 
     def flag(cell):
         parameters, connections = cell["parameters"], cell["connections"]
-        key = (cell["type"], tuple(connections["CLK"]), parameters["CLK_POLARITY"],
-               tuple(connections.get("ARST", ())), parameters.get("ARST_POLARITY"))
+        # a polarity is written with one bit or with 32
+        key = (cell["type"], tuple(connections["CLK"]), int(parameters["CLK_POLARITY"], 2),
+               tuple(connections.get("ARST", ())), int(parameters.get("ARST_POLARITY", "0"), 2))
         if key not in flags:
             bit = net("pending", 1, "1")
             fields = {"CLK_POLARITY": parameters["CLK_POLARITY"], "WIDTH": number(1)}
@@ -552,7 +554,8 @@ def common_start(module):
                 {"A": raw, "B": [pairs[bit] for bit in shown], "S": [chosen], "Y": shown}, ("Y",))
 
     lonely_gate = sorted({state["gate"][bit] for bit in state["gate"] if bit not in pairs})
-    lonely_gold = sorted({state["gold"][bit] for bit in state["gold"] if bit not in set(pairs.values())})
+    taken = set(pairs.values())
+    lonely_gold = sorted({state["gold"][bit] for bit in state["gold"] if bit not in taken})
     lines = [f"initial values freed: {freed} nets",
              f"gate flip-flop bits starting at the gold value: {len(pairs)} of {len(state['gate'])}",
              f"gold flip-flop bits without a gate pair: {len(state['gold']) - len(pairs)}",

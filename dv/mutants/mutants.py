@@ -380,6 +380,15 @@ def tool_version():
     return result.stdout.strip()
 
 
+def eqy_sources():
+    """The eqy route and eqy's version, for the key of a row that eqy proves."""
+    result = subprocess.run(["eqy", "--version"], capture_output=True, text=True)
+    if result.returncode:
+        raise SystemExit("eqy --version failed, so a proof key cannot be made")
+    return [inspect.getsource(function) for function in (eqy_read_script, eqy_wrapper, eqy_config, eqy_outputs,
+                                                          eqy_prove)] + [result.stdout.strip()]
+
+
 def proof_key(row, top, parameters, cut, options):
     """Short key of a proof: the mutated line, the proof's settings, the RTL below its top, the code
     that builds and runs the proof, and the prover's version. A recorded verdict holds only under it."""
@@ -388,7 +397,7 @@ def proof_key(row, top, parameters, cut, options):
                  ["|"] + list(options) +
                  [rtl_digest(top, cut), inspect.getsource(design_script), inspect.getsource(prove),
                   inspect.getsource(abc_proof), inspect.getsource(miter_bits), inspect.getsource(common_start),
-                  tool_version()]):
+                  tool_version()] + (eqy_sources() if "eqy" in options else [])):
         digest.update(part.encode() + b"\0")
     return digest.hexdigest()[:12]
 
@@ -668,6 +677,116 @@ def failure_of(log, name, pattern):
     return f"killed by {name}"
 
 
+EQY_TOP = "eqy_top"
+EQY_DESIGN = "u_design"
+
+
+def eqy_read_script(tree, top, parameters, cut, options, name):
+    """Reads one copy for eqy into name.il, cut and flattened as design_script() does. Undriven nets,
+    undefined constants and registers without a start value are zero, so that eqy's gold copy holds
+    no x, which it would take as a value that any gate value matches."""
+    files = " ".join(str(path) for path in sorted(tree.glob("rtl/*/*.v")))
+    chparams = " ".join(f"-chparam {pair.replace('=', ' ')}" for pair in parameters)
+    defines = "".join(f" -D{option[len('define='):]}" for option in options if option.startswith("define="))
+    script = (f"design -reset\nread_verilog -sv{defines} -I {tree}/rtl/include {files}\n"
+              f"hierarchy -top {top} {chparams}\nproc\n")
+    if cut:
+        names = [pattern.format(module) for module in cut for pattern in ("{}", "$paramod$*\\{}", "$paramod\\{}\\*")]
+        script += (f"setattr -mod -set keep_hierarchy 1 {' '.join(names)}\nflatten\n"
+                   f"expose -evert " + " ".join(f"{top}/t:{name}" for name in names) + "\n")
+    return script + ("flatten\nmemory_map\nopt_clean\nsetundef -undriven -zero\nsetundef -zero\n"
+                     f"setundef -init -zero\nrename {top} eqy_design\nwrite_rtlil {name}.il\n")
+
+
+def eqy_wrapper(ports, reset):
+    """Top of both copies for eqy: the same ports, with rst_n held low in the first cycle."""
+    lines = [f"module {EQY_TOP} ("]
+    lines.append(",\n".join(f"    {port['direction']} wire [{len(port['bits']) - 1}:0] \\{name} "
+                            for name, port in ports.items()))
+    lines.append(");")
+    # the start flag takes a name that no port has
+    first = "eqy_first"
+    while first in ports:
+        first += "_"
+    if reset:
+        lines += [f"  reg {first} = 1'b1;", f"  always @(posedge clk) {first} <= 1'b0;"]
+    connections = []
+    for name in ports:
+        value = f"rst_n && !{first}" if reset and name == "rst_n" else f"\\{name} "
+        connections.append(f"      .\\{name} ({value})")
+    lines += [f"  eqy_design {EQY_DESIGN} (", ",\n".join(connections), "  );", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def eqy_config(options):
+    """eqy job: only the ports of the top are match points, so the outputs are compared and no inner
+    register is assumed equal in the two copies, and all outputs form one partition. Its sby strategy
+    reduces the model as abc_proof() does before PDR, and runs without x-propagation, because neither
+    copy holds an x."""
+    body = "read_rtlil {}.il\nread_verilog wrapper.v\nhierarchy -top " + EQY_TOP + "\nproc\nflatten\n"
+    # clk2fflogic makes every clock a free input, as multiclock does for SymbiYosys
+    body += ("clk2fflogic\n" if "multiclock" in options else "") + "opt_clean\n"
+    return (f"[gold]\n{body.format('gold')}\n[gate]\n{body.format('gate')}\n"
+            f"[match *]\ngold-nomatch /{EQY_DESIGN}\\..*/\n\n[collect *]\ngroup *\n\n"
+            "[strategy pdr]\nuse sby\nxprop off\nengine abc scorr; dc2; scorr; pdr\n")
+
+
+def eqy_outputs(folder):
+    """Outputs of the one partition that eqy made, or None where it made another number."""
+    listing = folder / "mutant" / "partition.list"
+    lines = listing.read_text().splitlines() if listing.exists() else []
+    if len(lines) != 1:
+        return None
+    return {re.sub(r"\[\d+(:\d+)?\]$", "", name) for name in lines[0].partition(" : ")[2].split()}
+
+
+def eqy_prove(row, workdir, top, parameters, cut, options, timeout):
+    """Sequential equivalence of the original and the mutated module, from reset, by eqy.
+
+    Both copies are read as prove() reads them and get the same wrapper, which holds rst_n low in
+    the first cycle. Only the wrapper's ports match, so eqy compares the outputs alone and assumes
+    no inner register equal, and its sby strategy proves the one partition with PDR. Any partition
+    left unproved, or an output that no partition compares, is no verdict.
+    """
+    folder = workdir / "eqy"
+    folder.mkdir()
+    key = proof_key(row, top, parameters, cut, options)
+    started = time.monotonic()
+    (folder / "read.ys").write_text(eqy_read_script(ROOT, top, parameters, cut, options, "gold") +
+                                    "write_json ports.json\n" +
+                                    eqy_read_script(workdir, top, parameters, cut, options, "gate"))
+    returncode = limited(["yosys", "-q", "-l", "read.log", "read.ys"], folder, folder / "read.out", timeout)
+    if returncode is None:
+        return f"no verdict: proof time-out after {timeout} s"
+    if returncode != 0:
+        return "no verdict: the copies were not read for eqy"
+    ports = json.loads((folder / "ports.json").read_text())["modules"]["eqy_design"]["ports"]
+    if "clk" not in ports:
+        return f"no verdict: {top} has no clk"
+    reset = "rst_n" in ports
+    (folder / "wrapper.v").write_text(eqy_wrapper(ports, reset))
+    (folder / "mutant.eqy").write_text(eqy_config(options))
+    left = max(1, int(timeout - (time.monotonic() - started)))
+    returncode = limited(["eqy", "-f", "-j", "1", "mutant.eqy"], folder, folder / "eqy.log", left)
+    if returncode is None:
+        return f"no verdict: proof time-out after {timeout} s"
+    setting = f" without {' '.join(cut)}" if cut else ""
+    setting += f" ({', '.join(list(parameters) + list(options))})" if parameters or options else ""
+    log = folder / "mutant" / "logfile.txt"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    compared = eqy_outputs(folder)
+    missing = sorted(name for name, port in ports.items() if port["direction"] == "output" and
+                     (compared is None or name not in compared))
+    if "DONE (FAIL" in text:
+        return f"not equivalent: eqy on {top}{setting} found a difference"
+    if returncode != 0 or "DONE (PASS" not in text or "Successfully proved designs equivalent" not in text:
+        return f"no verdict: eqy on {top}{setting} ended without a proof"
+    if missing:
+        return f"no verdict: eqy on {top}{setting} compared no partition for {' '.join(missing[:4])}"
+    start = "from reset" if reset else "from the zero state"
+    return f"equivalent: proven by eqy {start} on {top}{setting}, key {key}"
+
+
 def run_test(workdir, test, timeout, pattern):
     """Outcome of one test in a mutated copy."""
     # the per-run limit of make is kept above the row's own limit, so that a time-out is always seen
@@ -703,7 +822,7 @@ def attempt(row, timeout, pattern, proof, cpu=True):
     if proof:
         started = time.monotonic()
         before = resource.getrusage(resource.RUSAGE_CHILDREN)
-        outcome = prove(row, workdir, *proof, timeout)
+        outcome = (eqy_prove if "eqy" in proof[3] else prove)(row, workdir, *proof, timeout)
         after = resource.getrusage(resource.RUSAGE_CHILDREN)
         outcome += f", {time.monotonic() - started:.0f} s wall"
         if cpu:

@@ -64,6 +64,7 @@ synth-core: $(BUILD)/syn/pg_core_timing.txt
 synth-engine: $(BUILD)/syn/pg_engine_timing.txt
 
 include tools/pnr.mk
+include tools/mutant_eqcheck.mk
 
 # one layout at a time, then the figures of every block, which fail on any miss
 .PHONY: pnr pnr-report pnr-equiv gate

@@ -813,6 +813,10 @@ def run_test(workdir, test, timeout, pattern):
     return failure_of(failed[0].with_suffix(".log").read_text(errors="replace"), run_name(failed[0], build), pattern)
 
 
+# M25's PDR took from 643 s to 954 s of wall time, depending on the load, so a proof gets twice a test's limit
+PROOF_LIMIT = 1800
+
+
 def attempt(row, timeout, pattern, proof, cpu=True):
     """Outcome of one row, as written into its note. A proof's outcome ends with its wall time and,
     with cpu, the CPU time of its processes, which is only right while this process runs no other row."""
@@ -822,7 +826,7 @@ def attempt(row, timeout, pattern, proof, cpu=True):
     if proof:
         started = time.monotonic()
         before = resource.getrusage(resource.RUSAGE_CHILDREN)
-        outcome = (eqy_prove if "eqy" in proof[3] else prove)(row, workdir, *proof, timeout)
+        outcome = (eqy_prove if "eqy" in proof[3] else prove)(row, workdir, *proof, max(timeout, PROOF_LIMIT))
         after = resource.getrusage(resource.RUSAGE_CHILDREN)
         outcome += f", {time.monotonic() - started:.0f} s wall"
         if cpu:

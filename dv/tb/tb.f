@@ -20,6 +20,7 @@ dv/checkers/pg_frontend_checker.sv
 dv/checkers/pg_exec_checker.sv
 dv/checkers/pg_lsu_checker.sv
 dv/checkers/pg_host_checker.sv
+dv/checkers/pg_regs_checker.sv
 dv/checkers/pg_repair_port_checker.sv
 dv/checkers/pg_axi_mgr_checker.sv
 dv/checkers/pg_fifo_checker.sv

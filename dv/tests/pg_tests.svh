@@ -25,6 +25,7 @@
   `include "test_jtag_openocd.svh"
   `include "test_review.svh"
   `include "test_mutant_regs.svh"
+  `include "test_regs_arbitration.svh"
   `include "test_fault_random.svh"
   `include "test_fault_directed.svh"
   `include "test_kernel_run.svh"
@@ -103,6 +104,7 @@
   `PG_TEST(dr18_mac_chain)
   `PG_TEST(dr19_defect_record)
   `PG_TEST(mutant_regs)
+  `PG_TEST(regs_arbitration)
   `PG_TEST(fault_random)
   `PG_TEST(router_split_mac_in_flight)
   `PG_TEST(router_forwarding_fault)

@@ -96,6 +96,8 @@ Crossbar ports
 
 The crossbar arbitrates each target round robin among the initiators. Every initiator and target port has a register slice on its request path and on its response path, so a request takes two cycles from initiator to target and a response two cycles back. The crossbar decodes the address and answers unmapped addresses itself with DECERR. A target decodes only the offset bits inside its own window. An initiator sends a request to a new target only after every response to its earlier requests has returned, which keeps its responses in order without a reorder buffer. For this rule AXI reads and AXI writes count as two separate targets, because the AXI4 manager may complete them in either order. The firewall (``pg_firewall``) sits in every initiator port behind the address decode, so it checks each request before arbitration. It decides on the first beat of a write, from the decoded target, the address, the burst length and the strobes, and a refused request then takes the path of an unmapped address: the crossbar absorbs its beats and answers DECERR itself. The register block runs a copy of it on the host's direct register writes. With each request to the AXI4 manager target the crossbar passes the sideband ``s_axi_req_id`` (5 bits), the initiator's AXI ID: core *k*'s load-store port *k*, core *k*'s repair port 8 + *k*, the host window 16, the debug module 17.
 
+The register block has a second requester beside its crossbar target port. ``pg_host`` passes the host's accesses to offsets ``0x0000`` .. ``0xFFFF`` straight to ``pg_regs`` (``host_req_*``), outside the crossbar. ``pg_regs`` takes one access at a time from the two and arbitrates them round robin, which is the crossbar's rule applied to this target. When a host request and a crossbar request are presented in the same cycle, the side that was not taken last goes first. At the first such meeting after reset, before either side has been taken, the host goes first. The crossbar side is arbitrated beat by beat, so a host access can be taken between two beats of a write burst into the register block. ``pg_regs`` can take a new access in the cycle after it takes a host access, and ``pg_host`` presents no new request for at least three cycles after each one, so a crossbar request waits for at most one host access.
+
 The coordinator hands transfers of the local and global phases to a transfer controller directly as descriptor words, without placing descriptors in memory. The repair port's requests carry the rights of whatever started the transfer, as listed in :doc:`interface`.
 
 Repair hardware

@@ -221,6 +221,101 @@ module pg_axil_host (
     end
   endtask
 
+  // Accesses outside the queued servers, for a caller that keeps the port busy: the request is
+  // presented in the cycle after the call, and the response is taken in the cycle it is offered.
+  // A call returns right after the edge of its response, so the next call's request follows in
+  // the next cycle. Edges are counted in pg_tb_pkg::cycle, and an access that is not answered
+  // within limit cycles ends with RESP_ABORTED.
+  task automatic direct_read(input bit [31:0] addr, input longint unsigned limit, output bit [31:0] data,
+                             output bit [1:0] resp, output longint unsigned issued,
+                             output longint unsigned answered);
+    m_axil_araddr <= addr;
+    m_axil_arprot <= 3'b000;
+    m_axil_arvalid <= 1'b1;
+    m_axil_rready <= 1'b1;
+    @(posedge clk);
+    issued = cycle;
+    data = '0;
+    resp = RESP_ABORTED;
+    answered = cycle;
+    while (m_axil_arready !== 1'b1 && rst_n === 1'b1 && cycle - issued < limit) @(posedge clk);
+    m_axil_arvalid <= 1'b0;
+    if (m_axil_arready !== 1'b1 || rst_n !== 1'b1) begin
+      m_axil_rready <= 1'b0;
+      aborted++;
+      return;
+    end
+    read_response_due <= 1'b1;
+    @(posedge clk);
+    while (m_axil_rvalid !== 1'b1 && rst_n === 1'b1 && cycle - issued < limit) @(posedge clk);
+    answered = cycle;
+    read_response_due <= 1'b0;
+    if (m_axil_rvalid !== 1'b1 || rst_n !== 1'b1) begin
+      m_axil_rready <= 1'b0;
+      aborted++;
+      return;
+    end
+    data = m_axil_rdata;
+    resp = m_axil_rresp;
+    reads_done++;
+  endtask
+
+  task automatic direct_write(input bit [31:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                              input longint unsigned limit, output bit [1:0] resp,
+                              output longint unsigned issued, output longint unsigned answered);
+    bit aw_done;
+    bit w_done;
+    m_axil_awaddr <= addr;
+    m_axil_awprot <= 3'b000;
+    m_axil_awvalid <= 1'b1;
+    m_axil_wdata <= data;
+    m_axil_wstrb <= strb;
+    m_axil_wvalid <= 1'b1;
+    m_axil_bready <= 1'b1;
+    @(posedge clk);
+    issued = cycle;
+    resp = RESP_ABORTED;
+    answered = cycle;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    while (!(aw_done && w_done) && rst_n === 1'b1 && cycle - issued < limit) begin
+      if (m_axil_awready === 1'b1) begin
+        aw_done = 1'b1;
+        m_axil_awvalid <= 1'b0;
+      end
+      if (m_axil_wready === 1'b1) begin
+        w_done = 1'b1;
+        m_axil_wvalid <= 1'b0;
+      end
+      if (!(aw_done && w_done)) @(posedge clk);
+    end
+    if (!(aw_done && w_done) || rst_n !== 1'b1) begin
+      m_axil_awvalid <= 1'b0;
+      m_axil_wvalid <= 1'b0;
+      m_axil_bready <= 1'b0;
+      aborted++;
+      return;
+    end
+    write_response_due <= 1'b1;
+    @(posedge clk);
+    while (m_axil_bvalid !== 1'b1 && rst_n === 1'b1 && cycle - issued < limit) @(posedge clk);
+    answered = cycle;
+    write_response_due <= 1'b0;
+    if (m_axil_bvalid !== 1'b1 || rst_n !== 1'b1) begin
+      m_axil_bready <= 1'b0;
+      aborted++;
+      return;
+    end
+    resp = m_axil_bresp;
+    writes_done++;
+  endtask
+
+  // ends a run of direct accesses
+  task automatic direct_idle();
+    m_axil_rready <= 1'b0;
+    m_axil_bready <= 1'b0;
+  endtask
+
   initial begin : write_server
     forever begin
       @(negedge clk);

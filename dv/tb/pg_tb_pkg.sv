@@ -89,6 +89,19 @@ package pg_tb_pkg;
   irq_seen_t observed_irq_takes[OBSERVED_CORES][$];
   longint unsigned observed_issue_cycles[OBSERVED_CORES][$];
 
+  // register block accesses at the crossbar's initiator ports: the edge that first sampled the
+  // request valid and the edge of the response handshake
+  typedef struct {
+    int initiator;
+    bit [31:0] addr;
+    bit write;
+    bit [31:0] rdata;
+    bit [1:0] err;
+    longint unsigned issued;
+    longint unsigned answered;
+  } bus_access_t;
+  bus_access_t observed_csr_accesses[$];
+
   function automatic void clear_observed();
     for (int core = 0; core < OBSERVED_CORES; core++) begin
       for (int r = 0; r < OBSERVED_REGS; r++) observed_regs[core][r].delete();
@@ -99,6 +112,7 @@ package pg_tb_pkg;
       observed_irq_takes[core].delete();
       observed_issue_cycles[core].delete();
     end
+    observed_csr_accesses.delete();
   endfunction
 
   // Hsiao SECDED check bits of the data TCM: H column (c6..c0) of each data bit

@@ -14,6 +14,7 @@ dv/checkers/pg_debug_tck_checker.sv
 dv/checkers/pg_xfer_checker.sv
 dv/checkers/pg_coord_checker.sv
 dv/checkers/pg_xbar_checker.sv
+dv/tb/pg_csr_monitor.sv
 dv/checkers/pg_firewall_checker.sv
 dv/checkers/pg_engine_checker.sv
 dv/checkers/pg_frontend_checker.sv

@@ -155,9 +155,12 @@ dv_ci_extra = $(foreach run,$(sort $(foreach config,$(dv_other_configs),$(DV_RUN
 # a few runs of the heterogeneous and maximal builds, so that every build runs in the simulator too
 DV_CI_SPREAD := smoke random1 fault_random1
 # review runs whose finding has a failing case of its own at the minimal build
-DV_CI_MINIMAL := cr_host_chain_rights
+DV_CI_MINIMAL := cr_host_chain_rights regs_contention
+# review runs that CI takes at the minimal build alone, as one short run
+DV_CI_MINIMAL_ONLY := regs_contention
 DV_CI_RESULTS := $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/maximal/$(run).result) \
-  $(filter $(DV_BUILD)/sim/default/%,$(call dv_results,sim)) $(call dv_ci_extra,sim) \
+  $(filter-out $(foreach run,$(DV_CI_MINIMAL_ONLY),$(DV_BUILD)/sim/default/$(run).result), \
+    $(filter $(DV_BUILD)/sim/default/%,$(call dv_results,sim))) $(call dv_ci_extra,sim) \
   $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/hetero/$(run).result) \
   $(foreach run,$(DV_CI_MINIMAL),$(DV_BUILD)/sim/minimal/$(run).result) $(DV_MACRO_RESULTS)
 

@@ -53,6 +53,7 @@
   `include "test_review_gaps.svh"
   `include "test_mix_review.svh"
   `include "test_lsu_mac.svh"
+  `include "test_regs_contention.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -103,6 +104,7 @@
   `PG_TEST(dr18_mac_chain)
   `PG_TEST(dr19_defect_record)
   `PG_TEST(mutant_regs)
+  `PG_TEST(regs_contention)
   `PG_TEST(fault_random)
   `PG_TEST(router_split_mac_in_flight)
   `PG_TEST(router_forwarding_fault)

@@ -1,12 +1,14 @@
   localparam int CONTENTION_CALIBRATION_LOADS = 12;
   localparam int CONTENTION_DELAY = 400;
-  localparam int CONTENTION_PASSES = 40;
+  localparam int CONTENTION_PASSES = 100;
   localparam int CONTENTION_LOADS_PER_PASS = 6;
   localparam bit [31:0] CONTENTION_SAMPLES = 32'h4000;
   localparam int CONTENTION_SAMPLE_REG = 14;
   // slices on the request and the response path of the crossbar, two cycles each way
   localparam int CONTENTION_SLICES = 4;
   localparam longint unsigned CONTENTION_ACCESS_LIMIT = 5000;
+  localparam int CONTENTION_DEBUG_SOURCE = 7;
+  localparam int CONTENTION_DEBUG_PORT = 2 * NUM_CORES + 1;
 
   typedef struct {
     bit [31:0] offset;
@@ -19,6 +21,8 @@
 
   contention_access_t contention_host[$];
   contention_access_t contention_writes[bit [31:0]][$];
+  bit [31:0] contention_debug_data[$];
+  bit [31:0] contention_debug_results[$];
   bit contention_stop;
 
   // core 0 reads ID alone first while the other cores wait, then every core loads five
@@ -78,9 +82,10 @@
     return 32'hFF;
   endfunction
 
+  // written by the host, or by the debug module for IRQ_ROUTE_7
   function automatic bit contention_host_written(bit [31:0] offset);
     return offset == `PG_REG_WIN_BASE || offset == `PG_REG_BARRIER_LIMIT ||
-           (offset >= `PG_REG_IRQ_ROUTE + 4 && offset <= `PG_REG_IRQ_ROUTE + 24);
+           (offset >= `PG_REG_IRQ_ROUTE + 4 && offset <= `PG_REG_IRQ_ROUTE + 4 * CONTENTION_DEBUG_SOURCE);
   endfunction
 
   // the host's read rotation: registers that no one writes during the stream, and the written ones
@@ -102,7 +107,7 @@
       offsets.push_back(core_reg(task_index, `PG_CORE_ENTRY));
       offsets.push_back(core_reg(task_index, `PG_CORE_VBASE));
     end
-    for (int source = 1; source <= 6; source++) offsets.push_back(`PG_REG_IRQ_ROUTE + 4 * source);
+    for (int source = 1; source <= CONTENTION_DEBUG_SOURCE; source++) offsets.push_back(`PG_REG_IRQ_ROUTE + 4 * source);
   endfunction
 
   // A read of a register that the host writes must return the value of a write that was answered
@@ -171,6 +176,31 @@
     end
   endtask
 
+  // the debug module writes IRQ_ROUTE_7 and reads ID and WIN_BASE through the crossbar
+  task automatic contention_debugger();
+    int index;
+    index = 0;
+    while (!contention_stop) begin
+      bit [31:0] result;
+      bit [31:0] data;
+      case (index % 3)
+        0: begin
+          data = 32'(index * 'h2B + 'h10) & 32'hF7;
+          contention_debug_data.push_back(data);
+          dbg_mem_write(`PG_ADDR_CSR_BASE + `PG_REG_IRQ_ROUTE + 4 * CONTENTION_DEBUG_SOURCE, data,
+                        "debug write of IRQ_ROUTE_7 under contention");
+        end
+        1: dbg_mem_read(`PG_ADDR_CSR_BASE + `PG_REG_ID, "debug read of ID under contention");
+        default: begin
+          dbg_expect(`PG_DBG_OP_MEM_READ, `PG_ADDR_CSR_BASE + `PG_REG_WIN_BASE, 32'h0, `PG_DBG_OK,
+                     "debug read of WIN_BASE under contention", result);
+          contention_debug_results.push_back(result);
+        end
+      endcase
+      index++;
+    end
+  endtask
+
   // ends the stream once every load and store of the cores' programs has been answered
   task automatic contention_watch(int expected_total, longint unsigned limit);
     longint unsigned start;
@@ -212,7 +242,9 @@
     int clean;
     int contended;
     int expected_total;
+    int debug_accesses;
     bit [31:0] samples[NUM_CORES][$];
+    bit [31:0] debug_samples[$];
 
     // host access time with nothing else in the cluster, reads and writes one at a time
     boot_auto <= 1'b0;
@@ -231,6 +263,9 @@
       repeat (4) @(posedge clk);
     end
     u_host.direct_idle();
+
+    dbg_open(ok);
+    if (!ok) return;
 
     // boot the programs; the host stays idle until core 0 has made its calibration loads
     one_task_per_core();
@@ -281,7 +316,7 @@
                                                    bus_quiet));
     if (clean < 4 || bus_quiet <= CONTENTION_SLICES) return;
     bus_service = bus_quiet - CONTENTION_SLICES;
-    bus_bound = bus_quiet + (NUM_CORES - 1) * bus_service + NUM_CORES * host_quiet;
+    bus_bound = bus_quiet + NUM_CORES * bus_service + (NUM_CORES + 1) * host_quiet;
     host_bound = 2 * host_quiet + 2 * bus_service;
     note($sformatf("quiet access times: host %0d, bus %0d (%0d samples); bounds: bus %0d, host %0d cycles",
                    host_quiet, bus_quiet, clean, bus_bound, host_bound));
@@ -293,13 +328,37 @@
     contention_writes.delete();
     contention_stop = 1'b0;
     stream_start = pg_tb_pkg::cycle + 1;
+    contention_debug_data.delete();
+    contention_debug_results.delete();
     fork
       contention_reader(CONTENTION_ACCESS_LIMIT);
       contention_writer(CONTENTION_ACCESS_LIMIT);
+      contention_debugger();
       contention_watch(expected_total, 400000);
     join
     stream_end = pg_tb_pkg::cycle;
     u_host.direct_idle();
+
+    // the debug module's writes, with the edges seen at its crossbar port
+    begin
+      int written;
+      written = 0;
+      foreach (observed_csr_accesses[index]) begin
+        contention_access_t access;
+        if (observed_csr_accesses[index].initiator != CONTENTION_DEBUG_PORT || !observed_csr_accesses[index].write)
+          continue;
+        access.offset = {16'h0, observed_csr_accesses[index].addr[15:0]};
+        access.write = 1'b1;
+        access.data = (written < contention_debug_data.size()) ? contention_debug_data[written] : 32'h0;
+        access.resp = observed_csr_accesses[index].err;
+        access.issued = observed_csr_accesses[index].issued;
+        access.answered = observed_csr_accesses[index].answered;
+        contention_writes[access.offset].push_back(access);
+        written++;
+      end
+      check(written == contention_debug_data.size() && written > 0,
+            $sformatf("%0d debug writes seen at the crossbar, %0d made", written, contention_debug_data.size()));
+    end
 
     // host accesses: answer, value and bound
     worst = 0;
@@ -332,6 +391,7 @@
     // bus accesses: count, answer, value and bound
     worst = 0;
     contended = 0;
+    debug_accesses = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       loads[core] = 0;
       stores[core] = 0;
@@ -342,14 +402,26 @@
       int core;
       access = observed_csr_accesses[index];
       core = access.initiator;
+      check(access.answered - access.issued <= bus_bound,
+            $sformatf("initiator %0d %s of 0x%04h took %0d cycles (edges %0d to %0d), bound %0d", core,
+                      access.write ? "write" : "read", access.addr[15:0], access.answered - access.issued,
+                      access.issued, access.answered, bus_bound));
+      if (access.answered - access.issued > worst) worst = access.answered - access.issued;
+      if (core == CONTENTION_DEBUG_PORT) begin
+        debug_accesses++;
+        check(access.err == RESP_OKAY_CODE, $sformatf("debug access of 0x%04h answered %0d", access.addr[15:0],
+                                                      access.err));
+        if (!access.write && access.addr[15:0] == `PG_REG_WIN_BASE) begin
+          debug_samples.push_back(access.rdata);
+          check(contention_value_possible(`PG_REG_WIN_BASE, access.rdata, access.issued, access.answered, allowed),
+                $sformatf("debug read of WIN_BASE (edges %0d to %0d) gave 0x%08h, possible:%s", access.issued,
+                          access.answered, access.rdata, allowed));
+        end
+        continue;
+      end
       check(core < NUM_CORES, $sformatf("register block access of initiator %0d", core));
       if (core >= NUM_CORES) continue;
-      if (access.answered - access.issued > worst) worst = access.answered - access.issued;
       if (access.issued >= stream_start && access.answered <= stream_end) contended++;
-      check(access.answered - access.issued <= bus_bound,
-            $sformatf("core %0d %s of 0x%04h took %0d cycles (edges %0d to %0d), bound %0d", core,
-                      access.write ? "store" : "load", access.addr[15:0], access.answered - access.issued,
-                      access.issued, access.answered, bus_bound));
       if (access.write) begin
         stores[core]++;
         check(access.addr[15:0] == `PG_REG_IRQ_ENABLE && access.err == RESP_DECERR_CODE,
@@ -373,8 +445,10 @@
                                                               access.addr[15:0], access.rdata, expected));
       end
     end
-    note($sformatf("cores: %0d accesses, %0d of them while the host streamed, longest %0d cycles",
-                   observed_csr_accesses.size(), contended, worst));
+    note($sformatf("cores and debug module: %0d accesses, %0d of the cores' while the host streamed, %0d of the debug module, longest %0d cycles",
+                   observed_csr_accesses.size(), contended, debug_accesses, worst));
+    check(debug_samples == contention_debug_results,
+          $sformatf("the debug module's WIN_BASE results differ from its %0d reads at the crossbar", debug_samples.size()));
     check(2 * contended >= expected_total, $sformatf("only %0d of %0d core accesses met the host's stream", contended,
                                                      expected_total));
     for (int core = 0; core < NUM_CORES; core++) begin

@@ -211,8 +211,10 @@
     counted = 0;
     while (!contention_stop) begin
       @(posedge clk);
-      for (; counted < observed_csr_accesses.size(); counted++)
+      while (counted < observed_csr_accesses.size()) begin
         if (observed_csr_accesses[counted].initiator < NUM_CORES) seen++;
+        counted++;
+      end
       if (seen >= expected_total) contention_stop = 1'b1;
       if (pg_tb_pkg::cycle - start > limit) begin
         fail($sformatf("the cores made %0d of %0d register block accesses within %0d cycles", seen, expected_total,
@@ -365,6 +367,7 @@
     foreach (contention_host[index]) begin
       contention_access_t access;
       string allowed;
+      bit possible;
       access = contention_host[index];
       if (access.resp != RESP_OKAY_CODE) continue;
       if (access.answered - access.issued > worst) worst = access.answered - access.issued;
@@ -373,7 +376,8 @@
                       access.offset, access.answered - access.issued, access.issued, access.answered, host_bound));
       if (access.write) continue;
       if (contention_host_written(access.offset)) begin
-        check(contention_value_possible(access.offset, access.data, access.issued, access.answered, allowed),
+        possible = contention_value_possible(access.offset, access.data, access.issued, access.answered, allowed);
+        check(possible,
               $sformatf("host read of 0x%04h (edges %0d to %0d) gave 0x%08h, possible:%s", access.offset,
                         access.issued, access.answered, access.data, allowed));
       end else begin
@@ -399,6 +403,7 @@
     foreach (observed_csr_accesses[index]) begin
       bus_access_t access;
       string allowed;
+      bit possible;
       int core;
       access = observed_csr_accesses[index];
       core = access.initiator;
@@ -413,7 +418,8 @@
                                                       access.err));
         if (!access.write && access.addr[15:0] == `PG_REG_WIN_BASE) begin
           debug_samples.push_back(access.rdata);
-          check(contention_value_possible(`PG_REG_WIN_BASE, access.rdata, access.issued, access.answered, allowed),
+          possible = contention_value_possible(`PG_REG_WIN_BASE, access.rdata, access.issued, access.answered, allowed);
+          check(possible,
                 $sformatf("debug read of WIN_BASE (edges %0d to %0d) gave 0x%08h, possible:%s", access.issued,
                           access.answered, access.rdata, allowed));
         end
@@ -434,7 +440,8 @@
                                                     access.err));
       if (access.addr[15:0] == `PG_REG_WIN_BASE) begin
         samples[core].push_back(access.rdata);
-        check(contention_value_possible(`PG_REG_WIN_BASE, access.rdata, access.issued, access.answered, allowed),
+        possible = contention_value_possible(`PG_REG_WIN_BASE, access.rdata, access.issued, access.answered, allowed);
+        check(possible,
               $sformatf("core %0d load of WIN_BASE (edges %0d to %0d) gave 0x%08h, possible:%s", core, access.issued,
                         access.answered, access.rdata, allowed));
       end else begin
@@ -447,8 +454,14 @@
     end
     note($sformatf("cores and debug module: %0d accesses, %0d of the cores' while the host streamed, %0d of the debug module, longest %0d cycles",
                    observed_csr_accesses.size(), contended, debug_accesses, worst));
-    check(debug_samples == contention_debug_results,
-          $sformatf("the debug module's WIN_BASE results differ from its %0d reads at the crossbar", debug_samples.size()));
+    check(debug_samples.size() == contention_debug_results.size(),
+          $sformatf("the debug module read WIN_BASE %0d times at the crossbar and reported %0d results",
+                    debug_samples.size(), contention_debug_results.size()));
+    foreach (debug_samples[index])
+      if (index < contention_debug_results.size())
+        check(debug_samples[index] == contention_debug_results[index],
+              $sformatf("debug read %0d of WIN_BASE reported 0x%08h, the crossbar returned 0x%08h", index,
+                        contention_debug_results[index], debug_samples[index]));
     check(2 * contended >= expected_total, $sformatf("only %0d of %0d core accesses met the host's stream", contended,
                                                      expected_total));
     for (int core = 0; core < NUM_CORES; core++) begin

@@ -238,6 +238,8 @@
     longint unsigned stream_start;
     longint unsigned stream_end;
     longint unsigned worst;
+    longint unsigned debug_worst;
+    longint unsigned total;
     int expected_loads[NUM_CORES];
     int loads[NUM_CORES];
     int stores[NUM_CORES];
@@ -364,6 +366,7 @@
 
     // host accesses: answer, value and bound
     worst = 0;
+    total = 0;
     foreach (contention_host[index]) begin
       contention_access_t access;
       string allowed;
@@ -371,6 +374,7 @@
       access = contention_host[index];
       if (access.resp != RESP_OKAY_CODE) continue;
       if (access.answered - access.issued > worst) worst = access.answered - access.issued;
+      total += access.answered - access.issued;
       check(access.answered - access.issued <= host_bound,
             $sformatf("host %s of 0x%04h took %0d cycles (edges %0d to %0d), bound %0d", access.write ? "write" : "read",
                       access.offset, access.answered - access.issued, access.issued, access.answered, host_bound));
@@ -389,11 +393,13 @@
                                                              unknown ? " (not modelled)" : ""));
       end
     end
-    note($sformatf("host: %0d accesses in %0d cycles, longest %0d cycles", contention_host.size(),
-                   stream_end - stream_start, worst));
+    note($sformatf("host: %0d accesses in %0d cycles, longest %0d cycles, mean %0.2f", contention_host.size(),
+                   stream_end - stream_start, worst, real'(total) / contention_host.size()));
 
     // bus accesses: count, answer, value and bound
     worst = 0;
+    debug_worst = 0;
+    total = 0;
     contended = 0;
     debug_accesses = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -411,8 +417,8 @@
             $sformatf("initiator %0d %s of 0x%04h took %0d cycles (edges %0d to %0d), bound %0d", core,
                       access.write ? "write" : "read", access.addr[15:0], access.answered - access.issued,
                       access.issued, access.answered, bus_bound));
-      if (access.answered - access.issued > worst) worst = access.answered - access.issued;
       if (core == CONTENTION_DEBUG_PORT) begin
+        if (access.answered - access.issued > debug_worst) debug_worst = access.answered - access.issued;
         debug_accesses++;
         check(access.err == RESP_OKAY_CODE, $sformatf("debug access of 0x%04h answered %0d", access.addr[15:0],
                                                       access.err));
@@ -427,6 +433,8 @@
       end
       check(core < NUM_CORES, $sformatf("register block access of initiator %0d", core));
       if (core >= NUM_CORES) continue;
+      if (access.answered - access.issued > worst) worst = access.answered - access.issued;
+      total += access.answered - access.issued;
       if (access.issued >= stream_start && access.answered <= stream_end) contended++;
       if (access.write) begin
         stores[core]++;
@@ -452,8 +460,10 @@
                                                               access.addr[15:0], access.rdata, expected));
       end
     end
-    note($sformatf("cores and debug module: %0d accesses, %0d of the cores' while the host streamed, %0d of the debug module, longest %0d cycles",
-                   observed_csr_accesses.size(), contended, debug_accesses, worst));
+    note($sformatf("cores: %0d accesses, %0d of them while the host streamed, longest %0d cycles, mean %0.2f",
+                   observed_csr_accesses.size() - debug_accesses, contended, worst,
+                   real'(total) / (observed_csr_accesses.size() - debug_accesses)));
+    note($sformatf("debug module: %0d accesses, longest %0d cycles", debug_accesses, debug_worst));
     check(debug_samples.size() == contention_debug_results.size(),
           $sformatf("the debug module read WIN_BASE %0d times at the crossbar and reported %0d results",
                     debug_samples.size(), contention_debug_results.size()));

@@ -110,8 +110,9 @@
     for (int source = 1; source <= CONTENTION_DEBUG_SOURCE; source++) offsets.push_back(`PG_REG_IRQ_ROUTE + 4 * source);
   endfunction
 
-  // A read of a register that the host writes must return the value of a write that was answered
-  // before the read was presented, or of a later one presented no later than the read's answer.
+  // a read of a register that the host or the debug module writes must return the value of the
+  // last write answered before the read was presented, or of a later one presented no later than
+  // the read's answer
   function automatic bit contention_value_possible(bit [31:0] offset, bit [31:0] seen, longint unsigned issued,
                                                    longint unsigned answered, output string allowed);
     contention_access_t history[$];

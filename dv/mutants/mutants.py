@@ -123,7 +123,8 @@ def shuf(items, seed):
     """Shuffle with coreutils shuf and a fixed random source."""
     source = ROOT / "build" / "mutants" / f"random_{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((f"pergola-{seed}\n" * 4096).encode())
+    # a repeated text gave shuf the same order for every seed, so the source is a hash stream of the seed
+    source.write_bytes(b"".join(hashlib.sha256(f"pergola-{seed}-{block}".encode()).digest() for block in range(2048)))
     result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items) + "\n",
                             capture_output=True, text=True, check=True)
     return [line for line in result.stdout.splitlines() if line]

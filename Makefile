@@ -30,7 +30,7 @@ test: unit
 all: lint elab test
 
 # the longest jobs start first, so that make's scheduler leaves none of them to the end
-ci: tools-check lint-maximal $(MUTANT_CI_LONG) lint elab test coverage formal mutants-ci
+ci: tools-check lint-maximal $(MUTANT_CI_LONG) lint elab test coverage formal mutants-proof-check mutants-ci
 
 lint: $(addprefix lint-,$(CONFIGS)) lint-macro
 

@@ -84,7 +84,7 @@ The test command, which CI runs, is
 make -j"$(nproc)" ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the four shipped builds and the macro build), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, smoke, a random program and a random-fault program at the heterogeneous and maximal builds, `cr_host_chain_rights` at the minimal build, and five runs at the macro build), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`) and `mutants-ci` (every row of the mutant table on its one catching test or its equivalence proof, every proof run again at each call, and the counts of the whole table). Runs with the same sources and options load the simulation model that the first of them compiled (`build/tb/models`), except `jtag_openocd`, which compiles its own because its build holds C sources. At the maximal build the simulator has also been seen to compile again at every run. Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
+It runs `lint` (Verilator -Wall and slang on the four shipped builds and the macro build), `elab` (the synthesis read check for latches, combinational loops, undriven and multiply driven nets on the four builds), `test` (the unit testbenches, and in the simulator every top-level test once: every run of the default build, each run that the default build does not have at the first other build that lists it, smoke, a random program and a random-fault program at the heterogeneous and maximal builds, `cr_host_chain_rights` at the minimal build, and five runs at the macro build), `coverage` (line and branch coverage of `rtl/` and the cover points, from runs of the minimal and heterogeneous builds and of the unit testbenches under Verilator, with the exclusions of `dv/coverage/exclusions.tsv`), `formal` (the proofs of `dv/formal`), `mutants-proof-check` (the mutant proof method on two small design pairs) and `mutants-ci` (every row of the mutant table on its one catching test or its equivalence proof, every proof run again at each call, and the counts of the whole table). Runs with the same sources and options load the simulation model that the first of them compiled (`build/tb/models`), except `jtag_openocd`, which compiles its own because its build holds C sources. At the maximal build the simulator has also been seen to compile again at every run. Single runs are `make test-RUN-CONFIG` (for example `make test-random2-maximal`), `make unit-lsu-1` and `make formal-router3_order`. Runs, cover points and mutant rows whose failure is known are listed in `dv/known_failures.txt`, each with its reason, and are reported without failing CI.
 
 Outside CI:
 

@@ -184,7 +184,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
-| mutants | No row is waived. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. Every proof is made at a reduced size with modules cut out, and M84 at the host's initiator only. M25's proof took from 643 s to 954 s of the 1,800 s that a proof may take, depending on the load. The proofs use the project's miter flow (Yosys, SymbiYosys and ABC) and not eqy, which the requirements name, because the miter starts both copies from one free common state, while the eqy route starts them with their unreset registers at zero, as eqy would otherwise take an unknown start value of the original copy as matching any value of the mutated one. eqy proved the twelve earlier proof rows from that zero start, and the installed equivalence checker gives no verdict for these rows (`tools/README.rst`). M61 cannot come back, because its mask was taken out of the RTL after a proof from a zero start, and whether that removal changed behaviour is not decided (`doc/verification.rst`, History of the table) |
+| mutants | No row is waived. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. Every proof is made at a reduced size with modules cut out, and M84 at the host's initiator only. M25's proof took from 643 s to 954 s of the 1,800 s that a proof may take, depending on the load. The proofs use the project's miter flow (Yosys, SymbiYosys and ABC) and not eqy, which the requirements name, because the miter starts both copies from one free common state, while the eqy route starts them with their unreset registers at zero, as eqy would otherwise take an unknown start value of the original copy as matching any value of the mutated one. eqy proved the twelve earlier proof rows from that zero start, and the installed equivalence checker gives no verdict for these rows (`tools/README.rst`). M61 cannot come back, because its mask was taken out of the RTL after a proof from a zero start. The miter proof of that removal reaches no verdict on any scope that keeps the load-store unit. A one-off single-copy proof at 2, 4 and 6 units and the default mix, not kept in the repository, found that no select the mask cleared ever reaches a value (`doc/verification.rst`, History of the table) |
 | layout equivalence of the whole cluster | the routed netlist of the whole default cluster was not proved equal to its RTL: the equivalence check gave no answer within its budget of 3,600 s on four threads (`make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default PNR_BLOCKS=pg_cluster EQ_JOBS=4 EQ_WALL=3600`) and named no differing point. The routed core and minimal cluster are proved equal to their RTL. The fast-corner hold slack of the whole cluster is +5.2 ps, because its detailed routes took about 20 ps of the 25 ps margin |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 14,951 hold buffers (9,312 inserted after the clock tree and 5,639 in the repair after global routing, 10.3% of its cells), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`). The whole default cluster carries 22,652 (15,462 after the clock tree and 7,190 after global routing) with its 25 ps margin |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |

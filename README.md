@@ -114,11 +114,11 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| CI's top-level runs in the simulator, fresh clone of revision 4ec3e82 | 132 of 132 pass, no listed known failure | all | `make test` |
+| CI's top-level runs in the simulator, fresh clone of revision 73d45cd | 134 of 134 pass, no listed known failure | all | `make test` |
 | unit testbench runs, same run | 31 of 31 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 4ec3e82 with an empty HOME | on two cores (`taskset -c 0,1`, `nproc` 2), with other jobs on the remaining cores: 71 minutes 2 seconds, every step passing. The later commits change documents, the default build's coverage list (not in CI) and the code of the MAC-heavy program generator, whose programs and runs stay the same. A run on revision 5ba2c78 took 73 minutes 1 second and failed at the coverage summary on the router's forwarding-path wait, which `router_split_memory_order` now reaches | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
-| line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (24 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI (Known issues), the maximal build not measured | lines 97.0% (1,206 of 1,243), branches 95.9% (1,588 of 1,656); per build minimal 92.5% and 88.0%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6%. 119 of 124 cover points reached, the other 5 listed in `dv/known_failures.txt` with their reasons | 90% each over the four builds, every cover point | `make coverage` |
-| mutants (78 one-line faults in 19 units, every row in CI on its one catching test or its recorded proof; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 64 killed (M76 by `unit-lsu_macro-1` on the macro models), 12 proved equivalent at reduced sizes or with submodules cut out, 2 survived and waived (M01, M55) | every row killed or proved, at most two waived | `make mutants-ci` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 73d45cd with an empty HOME | on two cores (`taskset -c 0,1`, `nproc` 2), with other jobs on the remaining cores: 91 minutes 35 seconds, every step passing. The 13 mutant proofs, now run again in every CI run, took 2,018 s of CPU time in it, 912 s of them M25's. The later commits change documents only. The run on revision 4ec3e82, with the proofs' recorded verdicts taken over, took 71 minutes 2 seconds | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
+| line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (25 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI (Known issues), the maximal build not measured | lines 97.0% (1,206 of 1,243), branches 95.9% (1,588 of 1,656). 121 of 126 cover points reached, the other 5 listed in `dv/known_failures.txt` with their reasons. The per-build figures of the run on revision 4ec3e82 were minimal 92.5% and 88.0%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6% | 90% each over the four builds, every cover point | `make coverage` |
+| mutants (80 one-line faults in 19 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 67 killed (M55 by `regs_arbitration` through the register block's round-robin assertion, the returned rows M07 and M17 by `unit-coord-1` and `lsu_mac_boot_repair1`), 13 proved equivalent from a common free start at reduced sizes or with submodules cut out (M01 on `pg_core`), none waived | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 61 runs of `make formal` passed in the same CI run | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
 | crossbar, one core (no request beat lost, duplicated or misrouted, responses in order per initiator, refused bursts reach no target, grant before NUM_INIT-1 other bursts) | refused bursts proved by PDR, grant bound proved at 4, 6 and 10 initiators, beats bounded to 12 cycles and response order to 10 cycles | all proved | `make formal` |
@@ -178,9 +178,9 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 
 | item | reason |
 |---|---|
-| CI time | the two-core run of revision 4ec3e82 took 71 minutes 2 seconds, under the 90-minute limit, while other jobs used the remaining cores. The ten-minute and half-hour aims are missed, and no eight-core run of the release tree was timed (47 minutes 37 seconds on six cores for an earlier tree). `make coverage` (about 62 minutes of CPU time in that run, of which the heterogeneous build and its runs take about 26) and the default build's top-level runs are the largest parts |
+| CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit, while other jobs used the remaining cores. The mutant proofs, which every CI run now proves again, took 2,018 s of CPU time (M25 912 s), and `make coverage` about 62 minutes (the heterogeneous build and its runs about 24). The ten-minute and half-hour aims are missed, and no eight-core run of the release tree was timed (47 minutes 37 seconds on six cores for an earlier tree) |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
-| cover points not reached | 5 of 124 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`), with a sixth, a full crossbar route FIFO, that the crossbar unit run reaches with some random initial states only: an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
+| cover points not reached | 5 of 126 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`), with a sixth, a full crossbar route FIFO, that the crossbar unit run reaches with some random initial states only: an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |

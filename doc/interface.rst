@@ -142,7 +142,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] boot done, [1] boot error, [2] all tasks ended, [3] core exception (illegal bundle or unrepairable fault), [4] ECC uncorrectable, [5] bus error (a core's remote access or a transfer controller), [6] firewall refusal
+     - [0] boot done, [1] boot error, [2] all tasks ended, [3] core exception (illegal bundle or unrepairable fault), [4] ECC uncorrectable, [5] bus error (a core's remote access or a transfer controller), [6] firewall refusal, [7] duplicate mismatch (a core's DUP_STATUS.MISMATCH went from clear to set, or a mismatch met a host clear of it)
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -455,6 +455,63 @@ Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP
      - RW
      - 0
      - [10:0] bundles from bundle 0 rebound by REPAIR_CTRL.REBIND, at most PTCM_DEPTH
+   * - 0x70
+     - DUP_CTRL
+     - RW
+     - 0
+     - [0] ENABLE: on-line duplicated execution on. [1] HALT: halt the core at a mismatch
+   * - 0x74
+     - DUP_STATUS
+     - W1C, [2] WO
+     - 0
+     - [0] MISMATCH, sticky, clearing it also clears DUP_SUSPECT. [1] HALTED: the core was halted for a mismatch. [2] writing one clears DUP_PARTICIPANTS, reads zero
+   * - 0x78
+     - DUP_PAIRS
+     - RO
+     - 0
+     - compared pairs
+   * - 0x7C
+     - DUP_MISMATCHES
+     - RO
+     - 0
+     - pairs whose two outputs differed
+   * - 0x80
+     - DUP_RECORD
+     - RO
+     - 0
+     - first mismatch: [9:0] bundle address, [14:12] primary unit, [18:16] duplicate unit, [21:20] operator (0 ALU, 1 SHIFT, 2 MAC), [31] VALID (a record was ever taken)
+   * - 0x84
+     - DUP_SUSPECT
+     - RO
+     - 0
+     - suspect operators in the FMAP_OP layout: both units' operator of every mismatching pair since MISMATCH was last cleared
+   * - 0x88
+     - DUP_PARTICIPANTS
+     - RO
+     - 0
+     - operators in the FMAP_OP layout that took part in a compared pair since the mask was last cleared
+
+The DUP registers are specified in :doc:`repair` (On-line duplicated execution). The fields of DUP_RECORD, DUP_SUSPECT and DUP_PARTICIPANTS change only as a pair is compared, and the counters count every compared pair, also while MISMATCH is set. Where the DUP registers meet other requests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests in one cycle
+     - outcome
+   * - a host clear of DUP_STATUS.MISMATCH and the report of a mismatching pair
+     - MISMATCH stays set, DUP_RECORD takes the new pair, DUP_SUSPECT holds only the new pair's two operators, and IRQ_STATUS bit 7 and source 25 are raised, as for a mismatch with MISMATCH clear
+   * - a host clear of DUP_STATUS.HALTED and a mismatch that halts the core
+     - HALTED stays set
+   * - a write of DUP_STATUS bit 2 and the report of compared pairs
+     - DUP_PARTICIPANTS holds only the operators of the pairs reported in that cycle
+   * - a write of DUP_CTRL.ENABLE and bundles in flight
+     - ENABLE is read in each bundle's first issue cycle. A pair chosen before the write is still compared and reported, and the new value applies from the first issue cycle in the cycle after the write
+   * - a write of DUP_CTRL.HALT and the report of a mismatch
+     - HALT is read in the cycle of the report, so a write in that cycle has no effect on it
+   * - CTRL.HALT or a debug HALT and a mismatch that halts the core, in one cycle or while the core drains
+     - the core halts once, with halt reason 1 (halt request), and DUP_STATUS.HALTED is set
+   * - CTRL.START and DUP_STATUS.MISMATCH set
+     - START is accepted as usual and MISMATCH stays set until the host clears it
 
 Access rights
 -------------
@@ -478,7 +535,7 @@ The region firewall checks every crossbar request before arbitration, and the sa
      - core *k*'s repair port
    * - TASK, NUM_TASKS, BOOT_TABLE, REMAP, REPAIR_CFG, BARRIER_LIMIT, WATCHDOG_LIMIT, CORE_k CTRL and ENTRY, XFER_k DESC and CTRL, ROUTER, REPAIR_CTRL, REBIND_LEN
      - the host and the debug module while no boot runs. ROUTER, REPAIR_CTRL and REBIND_LEN of core *k* also need core *k* halted
-   * - other RW, W1S and W1C registers
+   * - other RW, W1S and W1C registers, DUP_CTRL and DUP_STATUS among them, at any time
      - the host and the debug module
    * - external memory
      - every initiator
@@ -590,7 +647,10 @@ The interrupt controller has 32 sources, each with a pending bit in IRQ_PENDING 
    * - 24
      - a transfer controller ends such a chain with an error
      - 4
-   * - 25 to 31, and ``IRQ_LINES`` to 15
+   * - 25
+     - duplicate mismatch in any core (bit 7)
+     - 4
+   * - 26 to 31, and ``IRQ_LINES`` to 15
      - never pending
      -
 

@@ -152,6 +152,62 @@ The issue packet from decode to ``pg_exec`` keeps its per-unit fields (``issue_v
 
 A lane is never both capturing and executing in one cycle, because a delayed operation's own unit takes no other operation in the first issue cycle. The capture registers of slot *s* are written at the end of EX1 of the first issue cycle, so a delayed operation that issues in the next cycle finds them in its own EX1.
 
+Duplicated execution
+~~~~~~~~~~~~~~~~~~~~
+
+The choice of :doc:`repair` (On-line duplicated execution) is made in ID by ``pg_dup_choice``, beside the router. The rotation and its epoch counter are registers of that module. It takes the static capability registered from IF2, and the router's own capability matrix (``unit_capable``, conditions 1 to 4 for every slot on every unit in this cycle) and unit select to confirm each pick. Nothing of the choice feeds back into the router or the interlocks. A confirmed duplicate fills the idle lane of the issue packet like a primary operation, with the slot's fields and forwarding selects, and two more fields mark it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``issue_dup_valid``
+     - NU
+     - bit *u*: lane *u* carries a duplicate, with ``issue_valid[u]`` clear. Reset to zero, and loaded under the same hold rule as ``issue_valid``
+   * - ``issue_dup_primary``
+     - 3*NU
+     - the primary unit (its own slot) of lane *u*'s duplicate
+
+In ``pg_exec`` a duplicate lane executes with its predicate forced false for every state update, so the unit writes nothing and never sets its result path. Each unit keeps its operator output for the compare: ``check_value`` (33 bits per unit: the saturation flag and the 32-bit result) at the end of EX1 for an ALU or SHIFT operation, and ``mac_check_value`` (73 bits per unit: the saturation flag, the 32-bit product or read-out and the 40-bit accumulate value) at the end of EX2 for a MAC-class operation. Both are loaded for primaries and duplicates alike, whatever the predicate. ``pg_dup_compare`` follows the pairs from RR to their compare stage, compares, and registers the pairs and mismatches of the cycle. ``pg_dup_report`` keeps the report registers and raises the event and the halt request.
+
+Ports of ``pg_core`` for duplicated execution:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``dup_ctrl``
+     - in
+     - 2
+     - DUP_CTRL: [0] ENABLE, [1] HALT. The core ignores ENABLE in test mode
+   * - ``dup_clear``
+     - in
+     - 3
+     - one-cycle pulses of the host's DUP_STATUS writes: [0] clear MISMATCH and DUP_SUSPECT, [1] clear HALTED, [2] clear DUP_PARTICIPANTS
+   * - ``dup_status``
+     - out
+     - 2
+     - DUP_STATUS [0] MISMATCH, [1] HALTED
+   * - ``dup_pairs``, ``dup_mismatches``, ``dup_record``
+     - out
+     - 32 each
+     - DUP_PAIRS, DUP_MISMATCHES, DUP_RECORD
+   * - ``dup_suspect``, ``dup_participants``
+     - out
+     - 3*NU each
+     - DUP_SUSPECT, DUP_PARTICIPANTS
+   * - ``dup_event``
+     - out
+     - 1
+     - one-cycle pulse: IRQ_STATUS bit 7 and interrupt source 25
+
+The halt request of a mismatch joins the core's halt request inside ``pg_core``, so it does not pass the register block. The testbench's duplication checker (``dv/checkers``) observes these nets of ``pg_core``: the RR packet (``issue_unit_valid``, ``issue_dup_valid``, ``issue_dup_primary``, ``issue_slot``, ``issue_use_a/b``, ``issue_forward_a/b``, ``issue_valid``, ``issue_pc``), the router's first issue cycle ``u_frontend.u_decode.route_first``, the state writes (``rf_write_enable``, ``rf_write_load``, ``pred_write_enable``, ``acc_write_enable``), the result path flags ``u_exec.result_wrote``, ``hold``, ``test_mode`` and the fault-map inputs.
+
 Router ports
 ~~~~~~~~~~~~
 

@@ -63,6 +63,68 @@ Guarantees
 
 Counters in the core's repair block: REROUTES counts rerouted operations, FALLBACK_CYCLES counts the cycles the router added (later issue cycles and forwarding waits), and FALLBACK_UNMARKED counts the part of them spent on bundles without the fallback mark. The mark does not change what the router does.
 
+On-line duplicated execution
+----------------------------
+
+Boot self-test finds the faults present at boot. A fault that appears later is found while the program runs: in a bundle's first issue cycle, units that the router leaves idle execute copies of ALU, SHIFT and MAC-class operations of the same bundle, and each copy's output is compared with the output of its original. The original is the primary of the pair and the copy its duplicate. Duplication is enabled per core by DUP_CTRL.ENABLE in the core's repair block (:doc:`interface`). It is off after reset and in test mode, and it never changes routing, issue, waits or holds, so with duplication on every bundle issues in exactly the cycles it would with duplication off, whatever the fault map.
+
+Choice
+~~~~~~
+
+The rotation R of a core is a number from 0 to NUM_UNITS-1. In cycle *c*, counted from 0 at the first cycle after ``rst_n`` is released, R is ``floor(c / DUP_EPOCH) mod NUM_UNITS``, where DUP_EPOCH is a parameter of the cluster (1024 cycles by default). R advances at the end of every epoch whatever the core does, so it depends neither on the bundles issued nor on the duplicates. The start of unit *u* is ``S(u) = (R + u) mod NUM_UNITS``.
+
+In the first issue cycle of a bundle, when ENABLE is set, each unit *u* takes at most one duplicate as follows:
+
+1. *u* must be idle in the router's sense (a NOP in slot *u*, or *u* = 0 under BR, LOOP, RETI or HALT), and no operation may be rerouted to *u* in this cycle.
+2. The candidates are the slots whose operation is of class ALU, SHIFT or MAC. MFSR counts as an ALU operation. *u* looks at the slots S(u), S(u)+1, ... in turn, wrapping from NUM_UNITS-1 to 0, and picks the first candidate *s* for which *u* has the static capability (conditions 1 and 2 of the capability rule).
+3. The pick is confirmed when the operation of slot *s* issues on its own unit in this cycle (it is neither rerouted nor delayed), and *u* also meets conditions 3 and 4 of the capability rule for it: every forwarding path that the operation's operands take in this cycle is healthy into *u*, and if *u* issued a load in the previous issue cycle, the operation writes no general register.
+4. A confirmed pick issues the duplicate of *s* on *u*. An unconfirmed pick gives *u* no duplicate in this cycle, and no other candidate is tried.
+
+Memory and control operations are never duplicated, nor a delayed or rerouted operation, nor anything in the later issue cycles of a split bundle. Two idle units may duplicate the same operation. Because every start takes each value within NUM_UNITS epochs, an operation that keeps running is duplicated within NUM_UNITS epochs on every idle unit that can run it and confirms it.
+
+Execution
+~~~~~~~~~
+
+A duplicate is the same operation on another unit. It reads its operands through its own unit's read ports, read-port muxes and forwarding paths, and its own predicate and accumulator reads, so it also exercises the paths into its unit. It has no destination: it writes no register, predicate, accumulator or status, takes no scoreboard entry, is never a forwarding source or a forwarding candidate and raises no exception. It is executed whatever its predicate, and so is the primary's operator output for the compare.
+
+Compare
+~~~~~~~
+
+A pair is compared on the operator's whole output, taken from a register that holds each unit's output one stage after the operator:
+
+* ALU and SHIFT: the 32-bit result (whose bit 0 is the compare bit of CMP and CMPI) and the shifter's saturation flag, registered at the end of EX1 and compared in EX2.
+* MAC class: the 40-bit accumulate value, the 32-bit product or read-out and the read-out's saturation flag, registered at the end of EX2 and compared in EX3.
+
+Each pair is compared exactly once, in the cycle in which its stage advances, so a hold does not repeat it. The compare adds no stage and no cycle, and every pair of a bundle has been compared and reported by the cycle in which the core reports halted.
+
+Report
+~~~~~~
+
+The report registers of the core's repair block are updated one cycle after the compare:
+
+* DUP_PAIRS counts every compared pair and DUP_MISMATCHES every pair whose two outputs differ.
+* DUP_STATUS.MISMATCH is set by a mismatch and stays set until the host clears it.
+* DUP_RECORD takes the first mismatch, the one that finds MISMATCH clear: the address of the pair's bundle, the primary and duplicate units and the operator (0 ALU, 1 SHIFT, 2 MAC). When several pairs mismatch in one cycle, a MAC-class pair in EX3 comes before an ALU or SHIFT pair in EX2, because its bundle is older, and within a stage the lower duplicate unit comes first.
+* DUP_SUSPECT gets both units' operator bit of every mismatching pair, because a pair cannot tell which of its two units is wrong. Clearing MISMATCH also clears it.
+* DUP_PARTICIPANTS gets both units' operator bit of every compared pair.
+* IRQ_STATUS bit 7 and interrupt source 25 are raised only when MISMATCH goes from clear to set, so a permanent fault that mismatches on every pass interrupts its task once and not in every bundle. The host's clear re-arms them. A mismatch in the cycle of a host clear of MISMATCH is reported as if the flag were clear: it takes DUP_RECORD and raises the event, so no report is lost.
+
+Detection never writes the fault map. A mismatch cannot undo the primary's write, which has already happened, so a program that needs its results correct reruns from a known point.
+
+With DUP_CTRL.HALT set, every mismatch requests a halt of the core, which the core takes as it takes CTRL.HALT, with halt reason 1 (halt request), and DUP_STATUS.HALTED is set. The request is raised in the cycle after the compare. Counting the issue cycles after the first issue cycle of the mismatching pair's bundle, the core issues in at most four of them for an ALU or SHIFT pair and in at most five for a MAC-class pair, and then halts. A bundle that is between its issue cycles at that point issues its remaining cycles first, because a bundle is never halted between its issue cycles. A mismatch that is reported while the core already drains towards a halt changes nothing but HALTED.
+
+Recovery
+~~~~~~~~
+
+Recovery uses the existing repair steps. After a mismatch the host:
+
+1. halts the core (CTRL.HALT) and waits until it reports halted,
+2. runs REPAIR_CTRL.SELFTEST, which localizes the fault and writes the fault map, and waits for REPAIR_STATUS.SELFTEST_DONE,
+3. clears the pending interrupt (IRQ_PENDING bit 25), IRQ_STATUS bit 7 and DUP_STATUS.MISMATCH,
+4. reads DEFECT: if every class that the task needs (its task entry's REQ) is still healthy, it runs REPAIR_CTRL.REBIND over the program and waits for REBIND_DONE, then restarts the task with CTRL.START at its entry.
+
+If the new map leaves a class that the task needs with no healthy unit (the core's only multiplier, for example), the task cannot stay on that core. Task rebinding exists only in the global phase of boot, so recovery is then a new boot: the host halts every running core, clears the pending interrupt as above and sets CTRL.BOOT, which runs self-test on every core, moves the task to a core that can run it and restarts every task. Data that the tasks had written is reloaded from their images.
+
 Program rebinding engine
 ------------------------
 

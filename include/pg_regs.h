@@ -87,6 +87,7 @@
 #define PG_IRQ_ECC_UNCORR       0x00000010u
 #define PG_IRQ_BUS_ERROR        0x00000020u
 #define PG_IRQ_FIREWALL         0x00000040u
+#define PG_IRQ_DUP_MISMATCH     0x00000080u
 
 /* IRQ_ROUTE_s and the cluster event sources */
 #define PG_IRQ_ROUTE_TASK_MASK  0x00000007u
@@ -102,6 +103,7 @@
 #define PG_IRQ_SRC_FIREWALL     22u
 #define PG_IRQ_SRC_XFER_DONE    23u
 #define PG_IRQ_SRC_XFER_ERROR   24u
+#define PG_IRQ_SRC_DUP_MISMATCH 25u
 
 /* NUM_TASKS and WIN_BASE */
 #define PG_NUM_TASKS_MASK       0x0000000Fu
@@ -286,6 +288,13 @@
 #define PG_REPAIR_CTRL          0x64u
 #define PG_REPAIR_STATUS        0x68u
 #define PG_REPAIR_REBIND_LEN    0x6Cu
+#define PG_REPAIR_DUP_CTRL      0x70u
+#define PG_REPAIR_DUP_STATUS    0x74u
+#define PG_REPAIR_DUP_PAIRS     0x78u
+#define PG_REPAIR_DUP_MISMATCHES 0x7Cu
+#define PG_REPAIR_DUP_RECORD    0x80u
+#define PG_REPAIR_DUP_SUSPECT   0x84u
+#define PG_REPAIR_DUP_PARTICIPANTS 0x88u
 
 /* fault map bit positions */
 #define PG_FMAP_OP_BIT(u, c)    (3u * (unsigned)(u) + (unsigned)(c))
@@ -318,6 +327,19 @@
 #define PG_REPAIR_STATUS_REBIND_DONE   0x00000004u
 #define PG_REPAIR_STATUS_REBIND_ERROR  0x00000008u
 #define PG_REBIND_LEN_MASK      0x000007FFu
+
+/* DUP_CTRL, DUP_STATUS, DUP_RECORD */
+#define PG_DUP_CTRL_ENABLE      0x00000001u
+#define PG_DUP_CTRL_HALT        0x00000002u
+#define PG_DUP_STATUS_MISMATCH  0x00000001u
+#define PG_DUP_STATUS_HALTED    0x00000002u
+#define PG_DUP_STATUS_CLEAR_PARTICIPANTS 0x00000004u
+#define PG_DUP_RECORD_PC(r)     ((unsigned)(r) & 0x3FFu)
+#define PG_DUP_RECORD_PRIMARY(r) (((unsigned)(r) >> 12) & 0x7u)
+#define PG_DUP_RECORD_DUPLICATE(r) (((unsigned)(r) >> 16) & 0x7u)
+#define PG_DUP_RECORD_OPERATOR(r) (((unsigned)(r) >> 20) & 0x3u)
+#define PG_DUP_RECORD_VALID     0x80000000u
+#define PG_DUP_EPOCH            1024u
 
 /* guard key sequence */
 #define PG_KEY_FIRST            0x4B455931u

@@ -393,6 +393,9 @@
 `define PG_IRQ_SRC_FIREWALL   5'd22
 `define PG_IRQ_SRC_XFER_DONE  5'd23
 `define PG_IRQ_SRC_XFER_ERROR 5'd24
+`define PG_IRQ_SRC_DUP        5'd25
+`define PG_IRQ_STATUS_W       8
+`define PG_IRQ_STATUS_DUP     7
 `define PG_IRQ_ROUTE_TASK     2:0
 `define PG_IRQ_ROUTE_ENABLE   3
 `define PG_IRQ_ROUTE_PRIO     7:4

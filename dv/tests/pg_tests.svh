@@ -55,6 +55,8 @@
   `include "test_mix_review.svh"
   `include "test_lsu_mac.svh"
   `include "test_regs_contention.svh"
+  `include "test_dup_detect.svh"
+  `include "test_dup_review.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -179,6 +181,21 @@
   `PG_TEST(lsu_mac_bundle)
   `PG_TEST(lsu_mac_fault)
   `PG_TEST(lsu_mac_boot_repair)
+  `PG_TEST(dup_zero_cycles)
+  `PG_TEST(dup_random)
+  `PG_TEST(dup_fault_random)
+  `PG_TEST(dup_field_operator)
+  `PG_TEST(dup_field_paths)
+  `PG_TEST(dup_halt_bound)
+  `PG_TEST(dup_dd1_rotation)
+  `PG_TEST(dup_dd2_fir)
+  `PG_TEST(dup_dd3_irq_once)
+  `PG_TEST(dup_dd4_new_boot)
+  `PG_TEST(dup_dd5_clear_race)
+  `PG_TEST(dup_recovery)
+  `PG_TEST(dup_holds)
+  `PG_TEST(dup_control)
+  `PG_TEST(dup_reset)
 `endif
 
   task automatic run_test(string name);

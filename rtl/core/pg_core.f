@@ -16,6 +16,8 @@ rtl/core/pg_regfile.v
 rtl/core/pg_predfile.v
 rtl/core/pg_accfile.v
 rtl/core/pg_exec.v
+rtl/core/pg_dup_compare.v
+rtl/core/pg_dup_report.v
 rtl/core/pg_misr.v
 rtl/core/pg_selftest_signatures.v
 rtl/core/pg_selftest_topoff.v
@@ -30,6 +32,7 @@ rtl/core/pg_operand_hazard.v
 rtl/core/pg_capability.v
 rtl/core/pg_scoreboard.v
 rtl/core/pg_router.v
+rtl/core/pg_dup_choice.v
 rtl/core/pg_decode.v
 rtl/core/pg_boundary.v
 rtl/core/pg_frontend.v

@@ -4,7 +4,8 @@ module pg_core #(
     parameter CORE_ID = 0,
     parameter NUM_UNITS = 6,
     parameter NUM_REGS = 64,
-    parameter [NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_UNITS{3'b111}}
+    parameter [NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_UNITS{3'b111}},
+    parameter DUP_EPOCH = `PG_DUP_EPOCH
 ) (
     input wire clk,
     input wire rst_n,
@@ -56,6 +57,15 @@ module pg_core #(
     output wire [31:0] perf_reroutes,
     output wire [31:0] perf_fallback,
     output wire [31:0] perf_fallback_unmarked,
+    input wire [`PG_DUP_CTRL_W-1:0] dup_ctrl,
+    input wire [`PG_DUP_CLEAR_W-1:0] dup_clear,
+    output wire [`PG_DUP_STATUS_W-1:0] dup_status,
+    output wire [31:0] dup_pairs,
+    output wire [31:0] dup_mismatches,
+    output wire [31:0] dup_record,
+    output wire [NUM_UNITS*3-1:0] dup_suspect,
+    output wire [NUM_UNITS*3-1:0] dup_participants,
+    output wire dup_event,
     input wire selftest_start,
     output wire selftest_busy,
     output wire selftest_done,
@@ -150,6 +160,8 @@ module pg_core #(
   wire [               NU-1:0] issue_capture;
   wire [               NU-1:0] issue_captured;
   wire [             NU*3-1:0] issue_capture_slot;
+  wire [               NU-1:0] issue_dup_valid;
+  wire [             NU*3-1:0] issue_dup_primary;
   wire [    `PG_NUM_PREDS-1:0] pred_state;
   wire [               RW-1:0] ctrl_read_addr;
   wire [                 31:0] ctrl_read_data;
@@ -244,19 +256,95 @@ module pg_core #(
   wire [      NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
   wire [           NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
   wire [           NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
+  wire [           NU-1:0] exec_dup = issue_dup_valid & {NU{!test_mode}};
+
+  // duplicated execution, off in test mode
+  wire dup_enable = dup_ctrl[`PG_DUP_CTRL_ENABLE] && !test_mode;
+  wire dup_halt_request;
+  wire halt_request = core_halt_req || dup_halt_request;
+
+  wire [NU*`PG_DUP_CHECK_W-1:0] check_value;
+  wire [NU*`PG_DUP_MAC_CHECK_W-1:0] mac_check_value;
+  wire [NU*`PG_CLASS_W-1:0] issue_class;
+  wire [4:0] report_pairs;
+  wire [4:0] report_mismatches;
+  wire report_first_valid;
+  wire [`PG_PC_W-1:0] report_first_pc;
+  wire [2:0] report_first_primary;
+  wire [2:0] report_first_duplicate;
+  wire [`PG_DUP_OPERATOR_W-1:0] report_first_operator;
+  wire [NU*3-1:0] report_suspect;
+  wire [NU*3-1:0] report_participants;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NU; lane = lane + 1) begin : g_issue_class
+      assign issue_class[lane*`PG_CLASS_W+:`PG_CLASS_W] = issue_slot[lane*`PG_SLOT_W+29+:`PG_CLASS_W];
+    end
+  endgenerate
+
+  pg_dup_compare #(
+      .NUM_UNITS(NUM_UNITS)
+  ) u_dup_compare (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .hold                  (hold),
+      .rr_dup_valid          (exec_dup),
+      .rr_dup_primary        (issue_dup_primary),
+      .rr_class              (issue_class),
+      .rr_pc                 (issue_pc),
+      .check_value           (check_value),
+      .mac_check_value       (mac_check_value),
+      .report_pairs          (report_pairs),
+      .report_mismatches     (report_mismatches),
+      .report_first_valid    (report_first_valid),
+      .report_first_pc       (report_first_pc),
+      .report_first_primary  (report_first_primary),
+      .report_first_duplicate(report_first_duplicate),
+      .report_first_operator (report_first_operator),
+      .report_suspect        (report_suspect),
+      .report_participants   (report_participants)
+  );
+
+  pg_dup_report #(
+      .NUM_UNITS(NUM_UNITS)
+  ) u_dup_report (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .halt_enable           (dup_ctrl[`PG_DUP_CTRL_HALT]),
+      .clear                 (dup_clear),
+      .report_pairs          (report_pairs),
+      .report_mismatches     (report_mismatches),
+      .report_first_valid    (report_first_valid),
+      .report_first_pc       (report_first_pc),
+      .report_first_primary  (report_first_primary),
+      .report_first_duplicate(report_first_duplicate),
+      .report_first_operator (report_first_operator),
+      .report_suspect        (report_suspect),
+      .report_participants   (report_participants),
+      .dup_status            (dup_status),
+      .dup_pairs             (dup_pairs),
+      .dup_mismatches        (dup_mismatches),
+      .dup_record            (dup_record),
+      .dup_suspect           (dup_suspect),
+      .dup_participants      (dup_participants),
+      .dup_event             (dup_event),
+      .halt_request          (dup_halt_request)
+  );
 
   pg_frontend #(
       .CORE_ID  (CORE_ID),
       .NUM_UNITS(NUM_UNITS),
       .NUM_REGS (NUM_REGS),
-      .UNIT_OPS (UNIT_OPS)
+      .UNIT_OPS (UNIT_OPS),
+      .DUP_EPOCH(DUP_EPOCH)
   ) u_frontend (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .core_start            (core_start),
       .core_entry            (core_entry),
       .core_vbase            (core_vbase),
-      .core_halt_req         (core_halt_req),
+      .core_halt_req         (halt_request),
       .core_task_id          (core_task_id),
       .core_running          (core_running),
       .core_halted           (core_halted),
@@ -301,6 +389,9 @@ module pg_core #(
       .issue_capture         (issue_capture),
       .issue_captured        (issue_captured),
       .issue_capture_slot    (issue_capture_slot),
+      .dup_enable            (dup_enable),
+      .issue_dup_valid       (issue_dup_valid),
+      .issue_dup_primary     (issue_dup_primary),
       .issue_bundle_valid    (issue_valid),
       .issue_pc              (issue_pc),
       .pred_state            (pred_state),
@@ -341,6 +432,9 @@ module pg_core #(
       .issue_capture      (exec_capture),
       .issue_captured     (exec_captured),
       .issue_capture_slot (issue_capture_slot),
+      .issue_dup          (exec_dup),
+      .check_value        (check_value),
+      .mac_check_value    (mac_check_value),
       .test_mode          (test_mode),
       .test_operand_a     (test_operand_a),
       .test_operand_b     (test_operand_b),

@@ -2,7 +2,8 @@
 
 module pg_decode #(
     parameter CORE_ID   = 0,
-    parameter NUM_UNITS = 6
+    parameter NUM_UNITS = 6,
+    parameter DUP_EPOCH = `PG_DUP_EPOCH
 ) (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -84,6 +85,9 @@ module pg_decode #(
     output wire [               NUM_UNITS-1:0] issue_capture,
     output wire [               NUM_UNITS-1:0] issue_captured,
     output wire [             NUM_UNITS*3-1:0] issue_capture_slot,
+    input  wire                                dup_enable,
+    output wire [               NUM_UNITS-1:0] issue_dup_valid,
+    output wire [             NUM_UNITS*3-1:0] issue_dup_primary,
     output wire                                issue_bundle_valid,
     output wire [                `PG_PC_W-1:0] issue_pc
 );
@@ -556,5 +560,9 @@ module pg_decode #(
   assign issue_capture      = issue_capture_reg;
   assign issue_captured     = issue_captured_reg;
   assign issue_capture_slot = issue_capture_slot_reg;
+
+  // placeholder until the choice is connected
+  assign issue_dup_valid = {NU{1'b0}};
+  assign issue_dup_primary = {NU * 3{1'b0}};
 
 endmodule

@@ -20,6 +20,9 @@ module pg_exec #(
     input wire [NUM_UNITS-1:0] issue_capture,
     input wire [NUM_UNITS-1:0] issue_captured,
     input wire [NUM_UNITS*3-1:0] issue_capture_slot,
+    input wire [NUM_UNITS-1:0] issue_dup,
+    output wire [NUM_UNITS*`PG_DUP_CHECK_W-1:0] check_value,
+    output wire [NUM_UNITS*`PG_DUP_MAC_CHECK_W-1:0] mac_check_value,
     input wire test_mode,
     input wire [NUM_UNITS*32-1:0] test_operand_a,
     input wire [NUM_UNITS*32-1:0] test_operand_b,
@@ -400,6 +403,7 @@ module pg_exec #(
           .hold(hold),
           .valid(ex1_valid_reg[u]),
           .execute(execute[u]),
+          .duplicate(1'b0),
           .slot(slot),
           .immediate(ex1_imm_reg[u*32+:32]),
           .operand_a(operand_a_mux),
@@ -430,7 +434,9 @@ module pg_exec #(
           .observe_alu(observe_alu),
           .observe_shift(observe_shift),
           .observe_mac_valid(observe_mac_valid),
-          .observe_mac(observe_mac)
+          .observe_mac(observe_mac),
+          .check_value(),
+          .mac_check_value()
       );
     end
   endgenerate
@@ -554,5 +560,9 @@ module pg_exec #(
   end
 
   assign dbg_rdata = dbg_rdata_reg;
+
+  // placeholder until the compare registers are written
+  assign check_value = {NUM_UNITS * `PG_DUP_CHECK_W{1'b0}};
+  assign mac_check_value = {NUM_UNITS * `PG_DUP_MAC_CHECK_W{1'b0}};
 
 endmodule

@@ -4,7 +4,8 @@ module pg_frontend #(
     parameter CORE_ID = 0,
     parameter NUM_UNITS = 6,
     parameter NUM_REGS = 64,
-    parameter [NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_UNITS{3'b111}}
+    parameter [NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_UNITS{3'b111}},
+    parameter DUP_EPOCH = `PG_DUP_EPOCH
 ) (
     input wire clk,
     input wire rst_n,
@@ -56,6 +57,9 @@ module pg_frontend #(
     output wire [NUM_UNITS-1:0] issue_capture,
     output wire [NUM_UNITS-1:0] issue_captured,
     output wire [NUM_UNITS*3-1:0] issue_capture_slot,
+    input wire dup_enable,
+    output wire [NUM_UNITS-1:0] issue_dup_valid,
+    output wire [NUM_UNITS*3-1:0] issue_dup_primary,
     output wire issue_bundle_valid,
     output wire [`PG_PC_W-1:0] issue_pc,
     input wire [`PG_NUM_PREDS-1:0] pred_state,
@@ -294,7 +298,8 @@ module pg_frontend #(
 
   pg_decode #(
       .CORE_ID  (CORE_ID),
-      .NUM_UNITS(NUM_UNITS)
+      .NUM_UNITS(NUM_UNITS),
+      .DUP_EPOCH(DUP_EPOCH)
   ) u_decode (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -373,6 +378,9 @@ module pg_frontend #(
       .issue_capture       (issue_capture),
       .issue_captured      (issue_captured),
       .issue_capture_slot  (issue_capture_slot),
+      .dup_enable          (dup_enable),
+      .issue_dup_valid     (issue_dup_valid),
+      .issue_dup_primary   (issue_dup_primary),
       .issue_bundle_valid  (issue_bundle_valid),
       .issue_pc            (issue_pc)
   );

@@ -8,6 +8,7 @@ module pg_unit #(
     input  wire                      hold,
     input  wire                      valid,
     input  wire                      execute,
+    input  wire                      duplicate,
     // the predicate fields are evaluated outside the unit
     // verilator lint_off UNUSEDSIGNAL
     input  wire [    `PG_SLOT_W-1:0] slot,
@@ -46,7 +47,9 @@ module pg_unit #(
     output wire [    `PG_MISR_W-1:0] observe_alu,
     output wire [    `PG_MISR_W-1:0] observe_shift,
     output wire                      observe_mac_valid,
-    output wire [    `PG_MISR_W-1:0] observe_mac
+    output wire [    `PG_MISR_W-1:0] observe_mac,
+    output wire [`PG_DUP_CHECK_W-1:0] check_value,
+    output wire [`PG_DUP_MAC_CHECK_W-1:0] mac_check_value
 );
 
   localparam HAS_ALU = OPS[`PG_OPS_ALU];
@@ -329,5 +332,9 @@ module pg_unit #(
   assign writeback_value = writeback_value_reg;
   assign writeback_wrote = writeback_wrote_reg;
   assign writeback_load  = writeback_load_reg;
+
+  // placeholder until the compare registers are written
+  assign check_value = {`PG_DUP_CHECK_W{1'b0}};
+  assign mac_check_value = {`PG_DUP_MAC_CHECK_W{1'b0}};
 
 endmodule

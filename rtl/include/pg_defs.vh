@@ -305,6 +305,34 @@
 `define PG_REP_REPAIR_CTRL    8'h64
 `define PG_REP_REPAIR_STATUS  8'h68
 `define PG_REP_REBIND_LEN     8'h6C
+`define PG_REP_DUP_CTRL       8'h70
+`define PG_REP_DUP_STATUS     8'h74
+`define PG_REP_DUP_PAIRS      8'h78
+`define PG_REP_DUP_MISMATCHES 8'h7C
+`define PG_REP_DUP_RECORD     8'h80
+`define PG_REP_DUP_SUSPECT    8'h84
+`define PG_REP_DUP_PARTICIPANTS 8'h88
+
+// on-line duplicated execution: DUP_CTRL, DUP_STATUS, clear pulses and DUP_RECORD fields
+`define PG_DUP_EPOCH          1024
+`define PG_DUP_CTRL_W         2
+`define PG_DUP_CTRL_ENABLE    0
+`define PG_DUP_CTRL_HALT      1
+`define PG_DUP_STATUS_W       2
+`define PG_DUP_STATUS_MISMATCH 0
+`define PG_DUP_STATUS_HALTED  1
+`define PG_DUP_CLEAR_W        3
+`define PG_DUP_CLEAR_MISMATCH 0
+`define PG_DUP_CLEAR_HALTED   1
+`define PG_DUP_CLEAR_PARTICIPANTS 2
+`define PG_DUP_RECORD_PC      9:0
+`define PG_DUP_RECORD_PRIMARY 14:12
+`define PG_DUP_RECORD_DUPLICATE 18:16
+`define PG_DUP_RECORD_OPERATOR 21:20
+`define PG_DUP_RECORD_VALID   31
+`define PG_DUP_OPERATOR_W     2
+`define PG_DUP_CHECK_W        33
+`define PG_DUP_MAC_CHECK_W    73
 
 // DEFECT fields
 `define PG_DEFECT_CLASS_ALU   0

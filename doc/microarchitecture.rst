@@ -206,7 +206,7 @@ Ports of ``pg_core`` for duplicated execution:
      - 1
      - one-cycle pulse: IRQ_STATUS bit 7 and interrupt source 25
 
-The halt request of a mismatch joins the core's halt request inside ``pg_core``, so it does not pass the register block. The testbench's duplication checker (``dv/checkers``) observes these nets of ``pg_core``: the RR packet (``issue_unit_valid``, ``issue_dup_valid``, ``issue_dup_primary``, ``issue_slot``, ``issue_use_a/b``, ``issue_forward_a/b``, ``issue_valid``, ``issue_pc``), the router's first issue cycle ``u_frontend.u_decode.route_first``, the state writes (``rf_write_enable``, ``rf_write_load``, ``pred_write_enable``, ``acc_write_enable``), the result path flags ``u_exec.result_wrote``, ``hold``, ``test_mode`` and the fault-map inputs.
+The halt request of a mismatch joins the core's halt request inside ``pg_core``, so it does not pass the register block. The testbench's duplication checker (``dv/checkers``) observes these nets of ``pg_core``: the RR packet (``issue_unit_valid``, ``issue_dup_valid``, ``issue_dup_primary``, ``issue_slot``, ``issue_use_a/b``, ``issue_forward_a/b``, ``issue_valid``, ``issue_pc``), the router's first issue cycle ``u_frontend.u_decode.route_first`` with the bundle in ID (``u_frontend.u_decode.id_slot_reg``, ``id_pc_reg``), the state writes (``rf_write_enable``, ``rf_write_load``, ``pred_write_enable``, ``acc_write_enable``), the result path flags ``u_exec.result_wrote``, ``hold``, ``test_mode`` and the fault-map inputs.
 
 Router ports
 ~~~~~~~~~~~~

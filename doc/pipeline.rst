@@ -23,6 +23,8 @@ A core has a seven-stage pipeline. Two fetch stages read the program TCM, decode
    * - EX3
      - load data from the RAM, SECDED correction, alignment, register-file write of load results, merge of sub-word stores
 
+When on-line duplicated execution is enabled, ID also chooses the duplicates of each bundle's first issue cycle (:doc:`repair`). The choice runs beside the router, from registers and the router's decision of the same cycle, and feeds nothing back into routing, interlocks or holds, so it adds no cycle and no stage.
+
 The cycle in which each result becomes architectural, for a bundle that issues at the end of cycle *t* (it is in ID during *t*) and meets no hold:
 
 .. list-table::

@@ -71,7 +71,7 @@ Boot self-test finds the faults present at boot. A fault that appears later is f
 Choice
 ~~~~~~
 
-The rotation R of a core is a number from 0 to NUM_UNITS-1. In cycle *c*, counted from 0 at the first cycle after ``rst_n`` is released, R is ``floor(c / DUP_EPOCH) mod NUM_UNITS``, where DUP_EPOCH is a parameter of the cluster (1024 cycles by default). R advances at the end of every epoch whatever the core does, so it depends neither on the bundles issued nor on the duplicates. The start of unit *u* is ``S(u) = (R + u) mod NUM_UNITS``.
+The rotation R of a core is a number from 0 to NUM_UNITS-1. Cycle 0 is the first cycle whose closing ``clk`` edge samples ``rst_n`` high, and in cycle *c* R is ``floor(c / DUP_EPOCH) mod NUM_UNITS``, where DUP_EPOCH is a parameter of the cluster (1024 cycles by default). R advances at the end of every epoch whatever the core does. Only ``rst_n`` sets it back, so it depends neither on the bundles issued, the duplicates, START, HALT or a boot, nor on ENABLE. The start of unit *u* is ``S(u) = (R + u) mod NUM_UNITS``.
 
 In the first issue cycle of a bundle, when ENABLE is set, each unit *u* takes at most one duplicate as follows:
 

@@ -142,6 +142,8 @@ module pg_decode #(
   reg [   NU*FW-1:0] issue_forward_a_reg;
   reg [   NU*FW-1:0] issue_forward_b_reg;
   reg                issue_bundle_valid_reg;
+  reg [      NU-1:0] issue_dup_valid_reg;
+  reg [    NU*3-1:0] issue_dup_primary_reg;
   reg [`PG_PC_W-1:0] issue_pc_reg;
 
   // control outcome kept over the issue cycles of a split bundle
@@ -287,6 +289,7 @@ module pg_decode #(
 
   // router
   wire [NU*NU-1:0] unit_select;
+  wire [NU*NU-1:0] unit_capable;
   wire [   NU-1:0] unit_captured;
   wire [   NU-1:0] slot_capture;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -325,12 +328,45 @@ module pg_decode #(
       .first               (route_first),
       .done                (route_done),
       .path_wait           (route_wait),
-      .reroute             (route_reroute)
+      .reroute             (route_reroute),
+      .unit_capable        (unit_capable)
+  );
+
+  // duplicates on the lanes the router leaves idle
+  wire [   NU-1:0] dup_valid;
+  wire [NU*NU-1:0] dup_select;
+  wire [ NU*3-1:0] dup_primary;
+  wire [NU*`PG_CLASS_W-1:0] slot_class;
+
+  genvar class_slot;
+  generate
+    for (class_slot = 0; class_slot < NU; class_slot = class_slot + 1) begin : g_slot_class
+      assign slot_class[class_slot*`PG_CLASS_W+:`PG_CLASS_W] = id_slot_reg[class_slot*`PG_SLOT_W+29+:`PG_CLASS_W];
+    end
+  endgenerate
+
+  pg_dup_choice #(
+      .NUM_UNITS(NU),
+      .DUP_EPOCH(DUP_EPOCH)
+  ) u_dup_choice (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (dup_enable),
+      .first         (route_first),
+      .slot_class    (slot_class),
+      .slot_idle     (slot_idle),
+      .static_capable(id_capable_reg),
+      .unit_capable  (unit_capable),
+      .unit_select   (unit_select),
+      .dup_valid     (dup_valid),
+      .dup_select    (dup_select),
+      .dup_primary   (dup_primary)
   );
 
   wire                route_step = route_first || (id_go && split);
 
-  // lanes, each a one-hot slot select; a capturing lane reads its own slot without executing
+  // lanes, each a one-hot slot select; a capturing lane reads its own slot and a duplicate lane
+  // its primary's slot, both without executing
   reg     [NU*NU-1:0] lane_select;
   reg     [   NU-1:0] unit_execute;
   reg     [ NU*3-1:0] unit_capture_slot;
@@ -338,7 +374,7 @@ module pg_decode #(
   integer             from;
 
   always @* begin
-    lane_select = unit_select;
+    lane_select = unit_select | dup_select;
     unit_capture_slot = {NU * 3{1'b0}};
     for (lane = 0; lane < NU; lane = lane + 1) begin
       lane_select[lane*NU+lane] = unit_select[lane*NU+lane] || slot_capture[lane];
@@ -527,6 +563,16 @@ module pg_decode #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_dup_valid_reg   <= {NU{1'b0}};
+      issue_dup_primary_reg <= {NU * 3{1'b0}};
+    end else if (!hold) begin
+      issue_dup_valid_reg   <= route_first ? dup_valid : {NU{1'b0}};
+      issue_dup_primary_reg <= route_first ? dup_primary : {NU * 3{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
     if (route_step) begin
       issue_capture_slot_reg <= unit_capture_slot;
     end
@@ -560,9 +606,7 @@ module pg_decode #(
   assign issue_capture      = issue_capture_reg;
   assign issue_captured     = issue_captured_reg;
   assign issue_capture_slot = issue_capture_slot_reg;
-
-  // placeholder until the choice is connected
-  assign issue_dup_valid = {NU{1'b0}};
-  assign issue_dup_primary = {NU * 3{1'b0}};
+  assign issue_dup_valid    = issue_dup_valid_reg;
+  assign issue_dup_primary  = issue_dup_primary_reg;
 
 endmodule

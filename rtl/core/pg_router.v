@@ -31,7 +31,8 @@ module pg_router #(
     output wire                               first,
     output wire                               done,
     output wire                               path_wait,
-    output wire                               reroute
+    output wire                               reroute,
+    output wire [    NUM_UNITS*NUM_UNITS-1:0] unit_capable
 );
 
   localparam NU = NUM_UNITS;
@@ -246,5 +247,6 @@ module pg_router #(
   assign done = (first_go && !(|delayed)) || (later_go && !(|remaining));
   assign path_wait = evaluate && wait_raw;
   assign reroute = first_go && (|moved_kept);
+  assign unit_capable = capable;
 
 endmodule

@@ -94,16 +94,20 @@
 #define PG_IRQ_ROUTE_ENABLE     0x00000008u
 #define PG_IRQ_ROUTE_PRIO_SHIFT 4
 #define PG_IRQ_ROUTE_PRIO_MASK  0x000000F0u
+#define PG_IRQ_SOURCES          32u
+#define PG_IRQ_SRC_LINE(n)      ((unsigned)(n))
 #define PG_IRQ_SRC_BOOT_DONE    16u
 #define PG_IRQ_SRC_BOOT_ERROR   17u
 #define PG_IRQ_SRC_TASKS_ENDED  18u
 #define PG_IRQ_SRC_EXCEPTION    19u
 #define PG_IRQ_SRC_ECC_UNCORR   20u
+#define PG_IRQ_SRC_ECC          PG_IRQ_SRC_ECC_UNCORR
 #define PG_IRQ_SRC_BUS_ERROR    21u
 #define PG_IRQ_SRC_FIREWALL     22u
 #define PG_IRQ_SRC_XFER_DONE    23u
 #define PG_IRQ_SRC_XFER_ERROR   24u
 #define PG_IRQ_SRC_DUP_MISMATCH 25u
+#define PG_IRQ_VECTOR(vbase, s) (((unsigned)(vbase) + 4u * ((unsigned)(s) + 1u)) % PG_PTCM_DEPTH)
 
 /* NUM_TASKS and WIN_BASE */
 #define PG_NUM_TASKS_MASK       0x0000000Fu
@@ -159,24 +163,6 @@
 #define PG_PROGRESS_DATA        2u
 #define PG_PROGRESS_REBOUND     3u
 #define PG_PROGRESS_RELEASED    4u
-
-/* IRQ_ROUTE */
-#define PG_IRQ_ROUTE_TASK_MASK  0x00000007u
-#define PG_IRQ_ROUTE_ENABLE     0x00000008u
-#define PG_IRQ_ROUTE_PRIO_SHIFT 4
-#define PG_IRQ_ROUTE_PRIO_MASK  0x000000F0u
-#define PG_IRQ_SOURCES          32u
-#define PG_IRQ_SRC_LINE(n)      ((unsigned)(n))
-#define PG_IRQ_SRC_BOOT_DONE    16u
-#define PG_IRQ_SRC_BOOT_ERROR   17u
-#define PG_IRQ_SRC_TASKS_ENDED  18u
-#define PG_IRQ_SRC_EXCEPTION    19u
-#define PG_IRQ_SRC_ECC          20u
-#define PG_IRQ_SRC_BUS_ERROR    21u
-#define PG_IRQ_SRC_FIREWALL     22u
-#define PG_IRQ_SRC_XFER_DONE    23u
-#define PG_IRQ_SRC_XFER_ERROR   24u
-#define PG_IRQ_VECTOR(vbase, s) (((unsigned)(vbase) + 4u * ((unsigned)(s) + 1u)) % PG_PTCM_DEPTH)
 
 /* per-core block */
 #define PG_CORE_CTRL            0x00u

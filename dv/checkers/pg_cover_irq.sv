@@ -7,7 +7,7 @@ module pg_cover_irq #(
     input logic [NUM_CORES*5-1:0] take_source
 );
 
-  // sources 0 to 15 are the irq_in lines, 16 to 24 the cluster events, 25 to 31 have no input
+  // sources 0 to 15 are the irq_in lines, 16 to 25 the cluster events, 26 to 31 have no input
   logic [4:0] source;
 
   covergroup cg_take;
@@ -22,6 +22,7 @@ module pg_cover_irq #(
       bins firewall = {22};
       bins xfer_done = {23};
       bins xfer_error = {24};
+      bins dup_mismatch = {25};
     }
   endgroup
 

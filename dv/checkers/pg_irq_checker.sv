@@ -21,6 +21,7 @@ module pg_irq_checker #(
     input logic [              NUM_CORES-1:0] xfer_event_error,
     input logic [              NUM_CORES-1:0] xfer_chain,
     input logic                               fw_event,
+    input logic [              NUM_CORES-1:0] dup_event,
     input logic [                    8*3-1:0] remap_core,
     input logic [              NUM_CORES-1:0] core_running,
     input logic [              NUM_CORES-1:0] irq_offer_valid,
@@ -76,6 +77,7 @@ module pg_irq_checker #(
     set[22] = fw_event;
     set[23] = |(xfer_event_done & xfer_chain);
     set[24] = |(xfer_event_error & xfer_chain);
+    set[25] = |dup_event;
 
     host_clear = '0;
     if (write_enable && access_beat == 12'h068)
@@ -169,7 +171,7 @@ module pg_irq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) expected_known |-> pending == expected_pending)
   else $error("interrupts: IRQ_PENDING 0x%08h, expected 0x%08h", pending, expected_pending);
 
-  assert property (@(posedge clk) disable iff (!rst_n) (pending & ~32'h01FF_FFFF) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (pending & ~32'h03FF_FFFF) == '0)
   else $error("interrupts: a source that has no event is pending (0x%08h)", pending);
 
   // a source is taken once for each time it is set, also across a remap
@@ -263,6 +265,7 @@ bind pg_irq pg_irq_checker #(
     .xfer_event_error (xfer_event_error),
     .xfer_chain       (xfer_chain),
     .fw_event         (fw_event),
+    .dup_event        (dup_event),
     .remap_core       (remap_core),
     .core_running     (core_running),
     .irq_offer_valid  (irq_offer_valid),

@@ -5,7 +5,8 @@ module pg_cluster #(
     parameter NUM_UNITS = 6,
     parameter NUM_REGS = 64,
     parameter [NUM_CORES*NUM_UNITS*`PG_OPS_W-1:0] UNIT_OPS = {NUM_CORES*NUM_UNITS*`PG_OPS_W{1'b0}},
-    parameter IRQ_LINES = 16
+    parameter IRQ_LINES = 16,
+    parameter DUP_EPOCH = `PG_DUP_EPOCH
 ) (
     input wire clk,
     input wire rst_n,
@@ -224,9 +225,20 @@ module pg_cluster #(
   wire [                             DW-1:0] irq_write_data;
   wire [                             SW-1:0] irq_write_strobe;
   wire [                             DW-1:0] irq_read_data;
-  wire [                                6:0] irq_status_bits;
-  wire [                                6:0] irq_enable_bits;
+  wire [               `PG_IRQ_STATUS_W-1:0] irq_status_bits;
+  wire [               `PG_IRQ_STATUS_W-1:0] irq_enable_bits;
   wire                                       fw_event;
+
+  // duplicated execution
+  wire [       NUM_CORES*`PG_DUP_CTRL_W-1:0] dup_ctrl;
+  wire [      NUM_CORES*`PG_DUP_CLEAR_W-1:0] dup_clear;
+  wire [     NUM_CORES*`PG_DUP_STATUS_W-1:0] dup_status;
+  wire [                   NUM_CORES*32-1:0] dup_pairs;
+  wire [                   NUM_CORES*32-1:0] dup_mismatches;
+  wire [                   NUM_CORES*32-1:0] dup_record;
+  wire [          NUM_CORES*NUM_UNITS*3-1:0] dup_suspect;
+  wire [          NUM_CORES*NUM_UNITS*3-1:0] dup_participants;
+  wire [                      NUM_CORES-1:0] dup_event;
 
   // debug requests to the cores
   wire [                      NUM_CORES-1:0] dbg_halt_req;
@@ -376,7 +388,8 @@ module pg_cluster #(
           .CORE_ID  (gk),
           .NUM_UNITS(NUM_UNITS),
           .NUM_REGS (NUM_REGS),
-          .UNIT_OPS (OPS[gk*CORE_OPS_W+:CORE_OPS_W])
+          .UNIT_OPS (OPS[gk*CORE_OPS_W+:CORE_OPS_W]),
+          .DUP_EPOCH(DUP_EPOCH)
       ) u_core (
           .clk                   (clk),
           .rst_n                 (rst_n),
@@ -428,6 +441,15 @@ module pg_cluster #(
           .perf_reroutes         (perf_reroutes[gk*32+:32]),
           .perf_fallback         (perf_fallback[gk*32+:32]),
           .perf_fallback_unmarked(perf_fallback_unmarked[gk*32+:32]),
+          .dup_ctrl              (dup_ctrl[gk*`PG_DUP_CTRL_W+:`PG_DUP_CTRL_W]),
+          .dup_clear             (dup_clear[gk*`PG_DUP_CLEAR_W+:`PG_DUP_CLEAR_W]),
+          .dup_status            (dup_status[gk*`PG_DUP_STATUS_W+:`PG_DUP_STATUS_W]),
+          .dup_pairs             (dup_pairs[gk*32+:32]),
+          .dup_mismatches        (dup_mismatches[gk*32+:32]),
+          .dup_record            (dup_record[gk*32+:32]),
+          .dup_suspect           (dup_suspect[gk*NUM_UNITS*3+:NUM_UNITS*3]),
+          .dup_participants      (dup_participants[gk*NUM_UNITS*3+:NUM_UNITS*3]),
+          .dup_event             (dup_event[gk]),
           .selftest_start        (selftest_start[gk]),
           .selftest_busy         (selftest_busy[gk]),
           .selftest_done         (selftest_done[gk]),
@@ -884,7 +906,15 @@ module pg_cluster #(
       .irq_write_strobe      (irq_write_strobe),
       .irq_read_data         (irq_read_data),
       .irq_status_bits       (irq_status_bits),
-      .irq_enable_bits       (irq_enable_bits)
+      .irq_enable_bits       (irq_enable_bits),
+      .dup_ctrl              (dup_ctrl),
+      .dup_clear             (dup_clear),
+      .dup_status            (dup_status),
+      .dup_pairs             (dup_pairs),
+      .dup_mismatches        (dup_mismatches),
+      .dup_record            (dup_record),
+      .dup_suspect           (dup_suspect),
+      .dup_participants      (dup_participants)
   );
 
   pg_coord #(
@@ -1036,6 +1066,7 @@ module pg_cluster #(
       .xfer_event_error (xfer_event_error),
       .xfer_chain       (xfer_chain_mode),
       .fw_event         (fw_event),
+      .dup_event        (dup_event),
       .remap_core       (remap_core),
       .core_running     (core_running),
       .irq_offer_valid  (irq_offer_valid),
@@ -1118,12 +1149,9 @@ module pg_cluster #(
   );
 
   // halt requests of the register block and the debug module
-  assign core_halt_req = coord_halt_req | dbg_halt_req;
+  assign core_halt_req  = coord_halt_req | dbg_halt_req;
 
   // signals with no consumer in this build
-  assign unused_signals = ^{
-    tgt_req_id[0+:PORT_AXI*IW],
-    selftest_busy
-  };
+  assign unused_signals = ^{tgt_req_id[0+:PORT_AXI*IW], selftest_busy};
 
 endmodule

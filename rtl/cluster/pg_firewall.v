@@ -115,6 +115,7 @@ module pg_firewall #(
           case (repair_relative[REPAIR_SHIFT-1:0])
             `PG_REP_ROUTER, `PG_REP_REPAIR_CTRL, `PG_REP_REBIND_LEN: kind = CLASS_HALTED;
             `PG_REP_KEY: kind = CLASS_KEY;
+            `PG_REP_DUP_CTRL, `PG_REP_DUP_STATUS: kind = CLASS_HOST;
             default: kind = CLASS_FREE;
           endcase
         end

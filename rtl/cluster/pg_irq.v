@@ -7,13 +7,13 @@ module pg_irq #(
     input wire clk,
     input wire rst_n,
 
-    input  wire [          11:0] access_beat,
-    input  wire                  write_enable,
-    input  wire [`PG_BUS_DW-1:0] write_data,
-    input  wire [`PG_BUS_SW-1:0] write_strobe,
-    output reg  [`PG_BUS_DW-1:0] read_data,
-    output wire [           6:0] status_bits,
-    output wire [           6:0] enable_bits,
+    input  wire [                11:0] access_beat,
+    input  wire                        write_enable,
+    input  wire [      `PG_BUS_DW-1:0] write_data,
+    input  wire [      `PG_BUS_SW-1:0] write_strobe,
+    output reg  [      `PG_BUS_DW-1:0] read_data,
+    output wire [`PG_IRQ_STATUS_W-1:0] status_bits,
+    output wire [`PG_IRQ_STATUS_W-1:0] enable_bits,
 
     input wire [IRQ_LINES-1:0] irq_lines,
     input wire                 event_boot_done,
@@ -26,6 +26,7 @@ module pg_irq #(
     input wire [NUM_CORES-1:0] xfer_event_error,
     input wire [NUM_CORES-1:0] xfer_chain,
     input wire                 fw_event,
+    input wire [NUM_CORES-1:0] dup_event,
 
     input wire [      8*3-1:0] remap_core,
     input wire [NUM_CORES-1:0] core_running,
@@ -43,7 +44,7 @@ module pg_irq #(
   localparam TASK_W = 3;
   localparam LEVELS = 16;
   localparam ROUTE_W = 8;
-  localparam STATUS_BITS = 7;
+  localparam STATUS_BITS = `PG_IRQ_STATUS_W;
   localparam BEAT_W = 12;
   localparam LINES = (IRQ_LINES > 16) ? 16 : IRQ_LINES;
   localparam [TASK_W:0] TASK_LIMIT = NUM_CORES[TASK_W:0];
@@ -59,10 +60,12 @@ module pg_irq #(
   localparam STATUS_ECC = 4;
   localparam STATUS_BUS = 5;
   localparam STATUS_FIREWALL = 6;
+  localparam STATUS_DUP = `PG_IRQ_STATUS_DUP;
+  localparam FIRST_UNUSED = `PG_IRQ_SRC_DUP + 1;
 
   // sources that can become pending
   localparam [SOURCES-1:0] LINE_MASK = {{(SOURCES - LINES) {1'b0}}, {LINES{1'b1}}};
-  localparam [SOURCES-1:0] EVENT_MASK = 32'h01FF_0000;
+  localparam [SOURCES-1:0] EVENT_MASK = 32'h03FF_0000;
   localparam [SOURCES-1:0] SOURCE_MASK = LINE_MASK | EVENT_MASK;
 
   function [31:0] strobe_mask;
@@ -140,6 +143,7 @@ module pg_irq #(
   assign status_set[STATUS_ECC] = |ecc_uncorrectable;
   assign status_set[STATUS_BUS] = (|bus_error) || (|xfer_event_error);
   assign status_set[STATUS_FIREWALL] = fw_event;
+  assign status_set[STATUS_DUP] = |dup_event;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -172,7 +176,8 @@ module pg_irq #(
   assign source_set[`PG_IRQ_SRC_FIREWALL] = fw_event;
   assign source_set[`PG_IRQ_SRC_XFER_DONE] = |(xfer_event_done & xfer_chain);
   assign source_set[`PG_IRQ_SRC_XFER_ERROR] = |(xfer_event_error & xfer_chain);
-  assign source_set[SOURCES-1:25] = {(SOURCES - 25) {1'b0}};
+  assign source_set[`PG_IRQ_SRC_DUP] = |dup_event;
+  assign source_set[SOURCES-1:FIRST_UNUSED] = {(SOURCES - FIRST_UNUSED) {1'b0}};
 
   assign write_pending = write_enable && (access_beat == BEAT_PENDING);
   assign host_clear = write_pending ? write_data[31:0] & strobe_mask(

@@ -122,13 +122,22 @@ module pg_regs #(
     input  wire [         4:0] fw_initiator,
     output wire                fw_event,
 
-    output wire [          11:0] irq_access_beat,
-    output wire                  irq_write_enable,
-    output wire [`PG_BUS_DW-1:0] irq_write_data,
-    output wire [`PG_BUS_SW-1:0] irq_write_strobe,
-    input  wire [`PG_BUS_DW-1:0] irq_read_data,
-    input  wire [           6:0] irq_status_bits,
-    input  wire [           6:0] irq_enable_bits
+    output wire [                11:0] irq_access_beat,
+    output wire                        irq_write_enable,
+    output wire [      `PG_BUS_DW-1:0] irq_write_data,
+    output wire [      `PG_BUS_SW-1:0] irq_write_strobe,
+    input  wire [      `PG_BUS_DW-1:0] irq_read_data,
+    input  wire [`PG_IRQ_STATUS_W-1:0] irq_status_bits,
+    input  wire [`PG_IRQ_STATUS_W-1:0] irq_enable_bits,
+
+    output wire [  NUM_CORES*`PG_DUP_CTRL_W-1:0] dup_ctrl,
+    output wire [ NUM_CORES*`PG_DUP_CLEAR_W-1:0] dup_clear,
+    input  wire [NUM_CORES*`PG_DUP_STATUS_W-1:0] dup_status,
+    input  wire [              NUM_CORES*32-1:0] dup_pairs,
+    input  wire [              NUM_CORES*32-1:0] dup_mismatches,
+    input  wire [              NUM_CORES*32-1:0] dup_record,
+    input  wire [     NUM_CORES*NUM_UNITS*3-1:0] dup_suspect,
+    input  wire [     NUM_CORES*NUM_UNITS*3-1:0] dup_participants
 );
 
   localparam BEAT_W = 12;
@@ -136,6 +145,7 @@ module pg_regs #(
   localparam ID_W = `PG_AXI_ID_W;
   localparam [ID_W-1:0] HOST_ID = `PG_ID_HOST;
   localparam TASK_WORDS = 8;
+  localparam IRQ_STATUS_W = `PG_IRQ_STATUS_W;
 
   localparam [BEAT_W-1:0] BEAT_GLOBAL0 = 12'h000;
   localparam [BEAT_W-1:0] BEAT_GLOBAL1 = 12'h001;
@@ -337,7 +347,10 @@ module pg_regs #(
   };
   assign global_beat0 = {status_word, 32'd0, CONFIG_VALUE, `PG_ID_VALUE};
   assign global_beat1 = {
-    {28'd0, num_tasks_reg}, boot_table_reg, {25'd0, irq_enable_bits}, {25'd0, irq_status_bits}
+    {28'd0, num_tasks_reg},
+    boot_table_reg,
+    {{(WORD_W - IRQ_STATUS_W) {1'b0}}, irq_enable_bits},
+    {{(WORD_W - IRQ_STATUS_W) {1'b0}}, irq_status_bits}
   };
   assign global_beat2 = {
     {16'd0, coord_status}, repair_cfg_word, boot_cycles, {win_base_reg, 16'd0}
@@ -617,7 +630,15 @@ module pg_regs #(
       .core_halted           (core_halted),
       .host_refused          (access_fire && access_refused_reg),
       .host_refused_address  ({CSR_BASE[`PG_BUS_AW-1:16], access_beat_reg, access_lane_reg, 2'b00}),
-      .fw_event              (fw_event)
+      .fw_event              (fw_event),
+      .dup_ctrl              (dup_ctrl),
+      .dup_clear             (dup_clear),
+      .dup_status            (dup_status),
+      .dup_pairs             (dup_pairs),
+      .dup_mismatches        (dup_mismatches),
+      .dup_record            (dup_record),
+      .dup_suspect           (dup_suspect),
+      .dup_participants      (dup_participants)
   );
 
   assign boot_request     = boot_request_reg;

@@ -47,7 +47,16 @@ module pg_repair_regs #(
     input  wire [NUM_CORES-1:0] core_halted,
     input  wire                 host_refused,
     input  wire [         31:0] host_refused_address,
-    output wire                 fw_event
+    output wire                 fw_event,
+
+    output wire [  NUM_CORES*`PG_DUP_CTRL_W-1:0] dup_ctrl,
+    output wire [ NUM_CORES*`PG_DUP_CLEAR_W-1:0] dup_clear,
+    input  wire [NUM_CORES*`PG_DUP_STATUS_W-1:0] dup_status,
+    input  wire [              NUM_CORES*32-1:0] dup_pairs,
+    input  wire [              NUM_CORES*32-1:0] dup_mismatches,
+    input  wire [              NUM_CORES*32-1:0] dup_record,
+    input  wire [     NUM_CORES*NUM_UNITS*3-1:0] dup_suspect,
+    input  wire [     NUM_CORES*NUM_UNITS*3-1:0] dup_participants
 );
 
   localparam NU = NUM_UNITS;
@@ -71,6 +80,10 @@ module pg_repair_regs #(
   localparam [3:0] BEAT_FMAP2 = 4'd2;
   localparam [3:0] BEAT_DEFECT = 4'd4;
   localparam [3:0] BEAT_CONTROL = 4'd6;
+  localparam [3:0] BEAT_DUP = 4'd7;
+  localparam DUP_CTRL_W = `PG_DUP_CTRL_W;
+  localparam DUP_CLEAR_W = `PG_DUP_CLEAR_W;
+  localparam DUP_STATUS_W = `PG_DUP_STATUS_W;
 
   localparam [WORD_W-1:0] KEY_FIRST = `PG_KEY_FIRST;
   localparam [WORD_W-1:0] KEY_SECOND = `PG_KEY_SECOND;
@@ -214,6 +227,8 @@ module pg_repair_regs #(
         reg key_done_reg;
         reg ctrl_selftest_reg;
         reg ctrl_rebind_reg;
+        reg [DUP_CTRL_W-1:0] dup_ctrl_reg;
+        reg [DUP_CLEAR_W-1:0] dup_clear_reg;
 
         wire block_write = write_enable && in_repair && (repair_core == CORE_INDEX);
         wire write_fmap0 = block_write && (repair_beat == BEAT_FMAP0);
@@ -221,6 +236,7 @@ module pg_repair_regs #(
         wire write_fmap2 = block_write && (repair_beat == BEAT_FMAP2);
         wire write_defect = block_write && (repair_beat == BEAT_DEFECT);
         wire write_control = block_write && (repair_beat == BEAT_CONTROL);
+        wire write_dup = block_write && (repair_beat == BEAT_DUP);
         wire key_write = write_control && (write_initiator == REPAIR_ID) && (|write_strobe[3:0]);
         wire key_whole = (write_strobe[3:0] == 4'hF);
         wire busy = repair_status[4*gk];
@@ -291,6 +307,30 @@ module pg_repair_regs #(
           end
         end
 
+        // DUP_CTRL, and clear pulses from DUP_STATUS writes
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            dup_ctrl_reg  <= {DUP_CTRL_W{1'b0}};
+            dup_clear_reg <= {DUP_CLEAR_W{1'b0}};
+          end else begin
+            if (write_dup && write_strobe[0]) begin
+              dup_ctrl_reg <= lane_data[0+:DUP_CTRL_W];
+            end
+            dup_clear_reg <= lane_data[32+:DUP_CLEAR_W] & {DUP_CLEAR_W{write_dup && write_strobe[4]}};
+          end
+        end
+
+        wire [WORD_W-1:0] dup_ctrl_word = {{(WORD_W - DUP_CTRL_W) {1'b0}}, dup_ctrl_reg};
+        wire [WORD_W-1:0] dup_status_word = {
+          {(WORD_W - DUP_STATUS_W) {1'b0}}, dup_status[DUP_STATUS_W*gk+:DUP_STATUS_W]
+        };
+        wire [WORD_W-1:0] dup_suspect_word = {
+          {(WORD_W - NU * 3) {1'b0}}, dup_suspect[gk*NU*3+:NU*3]
+        };
+        wire [WORD_W-1:0] dup_participants_word = {
+          {(WORD_W - NU * 3) {1'b0}}, dup_participants[gk*NU*3+:NU*3]
+        };
+
         // healthy classes from the mix and the map
         wire [NU-1:0] unit_ports_ok;
         wire [NU-1:0] alu_ok;
@@ -331,9 +371,13 @@ module pg_repair_regs #(
         assign repair_ctrl_selftest[gk] = ctrl_selftest_reg;
         assign repair_ctrl_rebind[gk] = ctrl_rebind_reg;
         assign rebind_length[LEN_W*gk+:LEN_W] = rebind_len_reg;
+        assign dup_ctrl[DUP_CTRL_W*gk+:DUP_CTRL_W] = dup_ctrl_reg;
+        assign dup_clear[DUP_CLEAR_W*gk+:DUP_CLEAR_W] = dup_clear_reg;
 
         assign block_view[gk*16*`PG_BUS_DW+:16*`PG_BUS_DW] = {
-          {(9 * `PG_BUS_DW) {1'b0}},
+          {(7 * `PG_BUS_DW) {1'b0}},
+          {32'd0, dup_participants_word, dup_suspect_word, dup_record[32*gk+:32]},
+          {dup_mismatches[32*gk+:32], dup_pairs[32*gk+:32], dup_status_word, dup_ctrl_word},
           {{21'd0, rebind_len_reg}, {28'd0, repair_status[4*gk+:4]}, 32'd0, 32'd0},
           {
             selftest_cycles[32*gk+:32],

@@ -18,8 +18,8 @@ module irq_unit_tb #(
   logic [`PG_BUS_DW-1:0] write_data;
   logic [`PG_BUS_SW-1:0] write_strobe;
   logic [`PG_BUS_DW-1:0] read_data;
-  logic [6:0] status_bits;
-  logic [6:0] enable_bits;
+  logic [`PG_IRQ_STATUS_W-1:0] status_bits;
+  logic [`PG_IRQ_STATUS_W-1:0] enable_bits;
   logic [IrqLines-1:0] irq_lines;
   logic event_boot_done;
   logic event_boot_error;
@@ -31,6 +31,7 @@ module irq_unit_tb #(
   logic [NUM_CORES-1:0] xfer_event_done;
   logic [NUM_CORES-1:0] xfer_event_error;
   logic [NUM_CORES-1:0] xfer_chain;
+  logic [NUM_CORES-1:0] dup_event;
   logic [8*3-1:0] remap_core;
   logic [NUM_CORES-1:0] core_running;
   logic [NUM_CORES-1:0] offer_valid;
@@ -41,8 +42,8 @@ module irq_unit_tb #(
 
   // shadows of the register views
   logic [7:0] route_shadow[32];
-  logic [6:0] status_shadow;
-  logic [6:0] enable_shadow;
+  logic [`PG_IRQ_STATUS_W-1:0] status_shadow;
+  logic [`PG_IRQ_STATUS_W-1:0] enable_shadow;
   logic host_shadow;
 
   int mask_count[NUM_CORES];
@@ -75,6 +76,7 @@ module irq_unit_tb #(
       .xfer_event_error (xfer_event_error),
       .xfer_chain       (xfer_chain),
       .fw_event         (fw_event),
+      .dup_event        (dup_event),
       .remap_core       (remap_core),
       .core_running     (core_running),
       .irq_offer_valid  (offer_valid),
@@ -100,8 +102,8 @@ module irq_unit_tb #(
 
   // IRQ_STATUS and IRQ_ENABLE of the specification, events winning over a clear
   always_ff @(posedge clk) begin
-    logic [6:0] set;
-    logic [6:0] clear;
+    logic [`PG_IRQ_STATUS_W-1:0] set;
+    logic [`PG_IRQ_STATUS_W-1:0] clear;
     if (!rst_n) begin
       status_shadow <= '0;
       enable_shadow <= '0;
@@ -109,6 +111,7 @@ module irq_unit_tb #(
       for (int source = 0; source < 32; source++) route_shadow[source] <= '0;
     end else begin
       set = {
+        |dup_event,
         fw_event,
         (|bus_error) || (|xfer_event_error),
         |ecc_uncorrectable,
@@ -117,11 +120,11 @@ module irq_unit_tb #(
         event_boot_error,
         event_boot_done
       };
-      clear = (write_enable && access_beat == 12'h001 && write_strobe[0]) ? write_data[6:0] : '0;
+      clear = (write_enable && access_beat == 12'h001 && write_strobe[0]) ? write_data[7:0] : '0;
       status_shadow <= (status_shadow & ~clear) | set;
       host_shadow   <= |(status_shadow & enable_shadow);
       if (write_enable && access_beat == 12'h001 && write_strobe[4])
-        enable_shadow <= write_data[38:32];
+        enable_shadow <= write_data[39:32];
       for (int source = 0; source < 32; source++)
       if (write_enable && access_beat == 12'h060 + 12'(source / 4) && write_strobe[4*(source%4)])
         route_shadow[source] <= write_data[32*(source%4)+:8];
@@ -167,6 +170,7 @@ module irq_unit_tb #(
     irq_lines = '0;
     {event_boot_done, event_boot_error, event_tasks_ended, fw_event} = '0;
     {core_exception, ecc_uncorrectable, bus_error, xfer_event_done, xfer_event_error, xfer_chain} = '0;
+    dup_event = '0;
     for (int task_index = 0; task_index < 8; task_index++)
     remap_core[3*task_index+:3] = 3'(task_index);
     core_running = '1;
@@ -202,6 +206,7 @@ module irq_unit_tb #(
       xfer_event_done   <= sometimes(20);
       xfer_event_error  <= sometimes(20);
       xfer_chain        <= NUM_CORES'($urandom);
+      dup_event         <= sometimes(20);
       if ($urandom_range(0, 20) == 0) remap_core[3*$urandom_range(0, 7)+:3] <= 3'($urandom);
       if ($urandom_range(0, 50) == 0)
         core_running[$urandom_range(0, NUM_CORES-1)] <= $urandom_range(0, 3) != 0;
@@ -225,7 +230,7 @@ module irq_unit_tb #(
 
     // every source that can become pending was taken, none of the others
     for (int source = 0; source < 32; source++) begin
-      automatic bit can_pend = (source < IrqLines) || (source >= 16 && source <= 24);
+      automatic bit can_pend = (source < IrqLines) || (source >= 16 && source <= 25);
       check(can_pend ? takes_by_source[source] > 0 : takes_by_source[source] == 0, $sformatf(
             "source %0d taken %0d times", source, takes_by_source[source]));
     end

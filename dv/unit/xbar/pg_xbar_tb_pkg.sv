@@ -94,6 +94,7 @@ package pg_xbar_tb_pkg;
         ['h00 : 'h24]: return RegFmap;
         'h44, 'h64, 'h6C: return RegBootHalted;
         'h60: return RegKey;
+        'h70, 'h74: return RegHost;
         default: return RegFree;
       endcase
     end

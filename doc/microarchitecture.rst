@@ -155,7 +155,9 @@ A lane is never both capturing and executing in one cycle, because a delayed ope
 Duplicated execution
 ~~~~~~~~~~~~~~~~~~~~
 
-The choice of :doc:`repair` (On-line duplicated execution) is made in ID by ``pg_dup_choice``, beside the router. The rotation and its epoch counter are registers of that module. It takes the static capability registered from IF2, and the router's own capability matrix (``unit_capable``, conditions 1 to 4 for every slot on every unit in this cycle) and unit select to confirm each pick. Nothing of the choice feeds back into the router or the interlocks. A confirmed duplicate fills the idle lane of the issue packet like a primary operation, with the slot's fields and forwarding selects, and two more fields mark it:
+The choice of :doc:`repair` (On-line duplicated execution) is made in ID by ``pg_dup_choice``, beside the router. Its registers are the epoch counter, the rotation and one start mask per unit, in which bit *s* of unit *u* is set when slot *s* lies at or after S(*u*). They are reset, count from reset release whatever the core does, and take the next rotation and masks together at the end of an epoch. The pick of each unit depends on registers only: the class field of each slot in ID and the static capability registered from IF2 give the unit's candidates, and the unit takes the lowest candidate inside its start mask, or the lowest candidate of all when none lies inside it. The pick is then confirmed with the router's outputs of the same cycle: ``first``, the unit's own row of ``unit_select``, which must be zero (no reroute target), the primary's own bit ``unit_select[s*NU + s]`` and the router's capability matrix ``unit_capable`` (conditions 1 to 4 for every slot on every unit in this cycle, bit ``s*NU + u``). Only this confirm, an AND with the one-hot pick and an OR over the slots, follows the router's decision, and nothing of the choice feeds back into the router, the interlocks or the hold.
+
+A confirmed duplicate fills the idle lane of the issue packet like a primary operation, with the slot's word after the MFSR rewrite, its immediate, read indices, use bits and forwarding selects. The lane's execute bit stays clear, and the register, load and predicate writes that decode passes to the scoreboard are masked with it, so a duplicate is never a scoreboard entry. Two more fields mark the lane:
 
 .. list-table::
    :header-rows: 1
@@ -168,9 +170,63 @@ The choice of :doc:`repair` (On-line duplicated execution) is made in ID by ``pg
      - bit *u*: lane *u* carries a duplicate, with ``issue_valid[u]`` clear. Reset to zero, and loaded under the same hold rule as ``issue_valid``
    * - ``issue_dup_primary``
      - 3*NU
-     - the primary unit (its own slot) of lane *u*'s duplicate
+     - the primary unit (its own slot) of lane *u*'s duplicate, zero when the lane carries none. Reset and loaded with ``issue_dup_valid``
 
-In ``pg_exec`` a duplicate lane executes with its predicate forced false for every state update, so the unit writes nothing and never sets its result path. Each unit keeps its operator output for the compare: ``check_value`` (33 bits per unit: the saturation flag and the 32-bit result) at the end of EX1 for an ALU or SHIFT operation, and ``mac_check_value`` (73 bits per unit: the saturation flag, the 32-bit product or read-out and the 40-bit accumulate value) at the end of EX2 for a MAC-class operation. Both are loaded for primaries and duplicates alike, whatever the predicate. ``pg_dup_compare`` follows the pairs from RR to their compare stage, compares, and registers the pairs and mismatches of the cycle. ``pg_dup_report`` keeps the report registers and raises the event and the halt request.
+A duplicate lane arrives in RR with ``issue_valid`` clear, and ``pg_exec`` carries ``issue_dup`` into EX1 in ``ex1_dup_reg``, reset and loaded under the hold rule of ``ex1_valid_reg``. The unit's ``execute`` stays clear, so the lane writes no register, predicate or accumulator and never sets its result path, while its operator runs on the operands of its own read ports, muxes and forwarding selects. The operator and path use nets that the fault checker reads (``alu_valid``, ``shift_valid``, ``mac_valid``, ``operand_a_used``, ``operand_b_used``, ``result_selected``, ``writeback_selected``) count duplicates as well as primaries.
+
+Each unit keeps a copy of its operator output for the compare, loaded for primaries and duplicates alike, whatever the predicate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - loaded at
+     - contents
+   * - ``check_value``
+     - 33
+     - end of EX1, ALU or SHIFT operation
+     - [32] shifter saturation flag (zero for an ALU operation), [31:0] result. The 32 bits are the unit's result register, which is loaded for every ALU and SHIFT operation and leaves the unit only under ``result_wrote`` or the register write
+   * - ``mac_check_value``
+     - 73
+     - end of EX2, MAC-class operation
+     - [72] read-out clamp flag, [71:40] product (MUL, MAC, MSU, MACZ), read-out (ACCRD) or zero (ACCWR), [39:0] accumulate value
+
+The term register of the multiply-accumulate operator is loaded at the end of EX1 for every MAC-class operation, so a duplicate and a primary that is predicated off accumulate the same term. Besides the AND that clears the flag bit of ``check_value`` for an ALU operation, nothing is added to the EX1 operator path.
+
+``pg_dup_compare`` carries each duplicate lane's primary unit, class and bundle address from RR through EX1 and EX2 to EX3, frozen by ``hold`` like the units. In EX2 it compares the ``check_value`` of every ALU or SHIFT duplicate with its primary's, which a NU-way mux selects, and in EX3 the ``mac_check_value`` of every MAC-class duplicate. The cycle's pair and mismatch counts, first mismatch, suspect mask and participant mask are registered at the end of the compare cycle. At an edge with ``hold`` they are registered as zero, because the held pairs stay in their compare stage and are reported at the edge that moves them. ``pg_dup_report`` takes them into the report registers one cycle later and registers ``dup_event`` with them, so the event pulses in the cycle in which MISMATCH first reads set. The halt request comes straight from the compare's registers, in the cycle after the compare.
+
+Counted from the first issue cycle of the pair's bundle in cycles without hold, the steps to a halt are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - ALU or SHIFT pair
+     - MAC-class pair
+   * - 0
+     - ID, first issue cycle
+     - ID, first issue cycle
+   * - 1
+     - RR
+     - RR
+   * - 2
+     - EX1, ``check_value`` loaded at its end
+     - EX1
+   * - 3
+     - EX2, compare
+     - EX2, ``mac_check_value`` loaded at its end
+   * - 4
+     - halt request, ``halt_pending_reg`` of ``pg_boundary`` set at its end
+     - EX3, compare
+   * - 5
+     - ID stops at the bundle boundary
+     - halt request, ``halt_pending_reg`` set at its end
+   * - 6
+     -
+     - ID stops at the bundle boundary
+
+ID can issue in cycles 1 to 4 (ALU, SHIFT) or 1 to 5 (MAC class), which gives the bound of four and five issue cycles in :doc:`repair`. A hold cycle moves no stage and issues nothing, so it delays the halt without adding an issue cycle.
 
 Ports of ``pg_core`` for duplicated execution:
 
@@ -312,6 +368,10 @@ Router ports
      - out
      - 1
      - an operation is rerouted in this cycle
+   * - ``unit_capable``
+     - out
+     - NU*NU
+     - bit ``s*NU + u``: conditions 1 to 4 hold for slot *s*'s operation on unit *u* in this cycle (used only by the duplicate choice)
 
 Self-test and execution
 ~~~~~~~~~~~~~~~~~~~~~~~

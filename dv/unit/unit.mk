@@ -1,7 +1,7 @@
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 UNIT_TIMEOUT ?= 900
 
-UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 lsu_macro-1 exec-1 exec-2 capture-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
+UNIT_RUNS := secded-1 lsu-1 lsu-2 lsu-3 lsu_macro-1 exec-1 exec-2 capture-1 dup-1 dup8-1 pair-1 selftest-1 selftest2-1 selftest8-1 selftestmix-1 \
   xbar-1 xbar-2 xbar8-1 coord-1 coord1-1 coord8-1 irq-1 irq1-1 irq8-1 xfer-1 xfer-2 model-1
 UNIT_LIST_secded := dv/unit/secded/secded_unit.f
 UNIT_TOP_secded := secded_unit_tb
@@ -11,6 +11,10 @@ UNIT_LIST_exec := dv/unit/exec/exec_unit.f
 UNIT_TOP_exec := exec_unit_tb
 UNIT_LIST_capture := dv/unit/exec/exec_capture.f
 UNIT_TOP_capture := exec_capture_tb
+UNIT_LIST_dup := dv/unit/exec/exec_dup.f
+UNIT_TOP_dup := exec_dup_tb
+UNIT_LIST_pair := dv/unit/exec/exec_pair.f
+UNIT_TOP_pair := exec_pair_tb
 UNIT_LIST_selftest := dv/unit/selftest/selftest_unit.f
 UNIT_TOP_selftest := selftest_unit_tb
 UNIT_LIST_xbar := dv/unit/xbar/xbar_unit.f
@@ -38,6 +42,7 @@ $(eval $(call unit_variant,selftest2,selftest,-G NumUnits=2))
 $(eval $(call unit_variant,selftest8,selftest,-G NumUnits=8))
 # a mix whose unit 3 has a shifter and a multiplier but no ALU (units 0 to 3: 7, 5, 3, 6)
 $(eval $(call unit_variant,selftestmix,selftest,-G NumUnits=4 -G Mix=24\'hCEF))
+$(eval $(call unit_variant,dup8,dup,-G NumUnits=8))
 $(eval $(call unit_variant,xbar8,xbar,-G NUM_CORES=8))
 $(eval $(call unit_variant,coord1,coord,-G NC=1))
 $(eval $(call unit_variant,coord8,coord,-G NC=8))

@@ -96,8 +96,9 @@ module pg_exec #(
       rf_write_addr[`PG_REG_IDX_W-1:0];
   assign regfile_write_addr[NUM_UNITS*`PG_REG_IDX_W-1:`PG_REG_IDX_W] =
       rf_write_addr[NUM_UNITS*`PG_REG_IDX_W-1:`PG_REG_IDX_W];
-  assign regfile_write_data = {rf_write_data[NUM_UNITS*32-1:32], dbg_gpr_write ? dbg_wdata :
-      rf_write_data[31:0]};
+  assign regfile_write_data = {
+    rf_write_data[NUM_UNITS*32-1:32], dbg_gpr_write ? dbg_wdata : rf_write_data[31:0]
+  };
   assign regfile_write_load = rf_write_load & ~{{(NUM_UNITS - 1) {1'b0}}, dbg_gpr_write};
 
   pg_regfile #(
@@ -134,6 +135,7 @@ module pg_exec #(
 
   // rr to ex1 stage registers
   reg [NUM_UNITS-1:0] ex1_valid_reg;
+  reg [NUM_UNITS-1:0] ex1_dup_reg;
   reg [NUM_UNITS*`PG_SLOT_W-1:0] ex1_slot_reg;
   reg [NUM_UNITS*FORWARD_W-1:0] ex1_forward_a_reg;
   reg [NUM_UNITS*FORWARD_W-1:0] ex1_forward_b_reg;
@@ -152,6 +154,7 @@ module pg_exec #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ex1_valid_reg <= {NUM_UNITS{1'b0}};
+      ex1_dup_reg <= {NUM_UNITS{1'b0}};
       ex1_slot_reg <= {(NUM_UNITS * `PG_SLOT_W) {1'b0}};
       ex1_forward_a_reg <= {(NUM_UNITS * FORWARD_W) {1'b0}};
       ex1_forward_b_reg <= {(NUM_UNITS * FORWARD_W) {1'b0}};
@@ -164,6 +167,7 @@ module pg_exec #(
       observe_select_reg <= `PG_OBSERVE_ALU;
     end else if (!hold) begin
       ex1_valid_reg <= issue_valid;
+      ex1_dup_reg <= issue_dup;
       ex1_slot_reg <= issue_slot;
       ex1_forward_a_reg <= issue_forward_a & use_a_mask;
       ex1_forward_b_reg <= issue_forward_b & use_b_mask;
@@ -262,10 +266,11 @@ module pg_exec #(
       assign register_a = ex1_captured_reg[u] ? captured_a : ex1_read_a_reg[u*32+:32];
       assign register_b = ex1_captured_reg[u] ? captured_b : ex1_read_b_reg[u*32+:32];
 
-      // checker nets
+      // checker nets, duplicates included
+      wire lane_active = ex1_valid_reg[u] || ex1_dup_reg[u];
       // verilator lint_off UNUSEDSIGNAL
-      wire operand_a_used = ex1_valid_reg[u] && ex1_use_a_reg[u];
-      wire operand_b_used = ex1_valid_reg[u] && ex1_use_b_reg[u];
+      wire operand_a_used = lane_active && ex1_use_a_reg[u];
+      wire operand_b_used = lane_active && ex1_use_b_reg[u];
       // verilator lint_on UNUSEDSIGNAL
 
       // forwarding network, one net per producer and path
@@ -293,8 +298,8 @@ module pg_exec #(
           wire [31:0] result_path = result_value[p*32+:32];
           wire [31:0] writeback_path = writeback_value[p*32+:32];
           // verilator lint_off UNUSEDSIGNAL
-          wire result_selected = ex1_valid_reg[u] && forward[p];
-          wire writeback_selected = ex1_valid_reg[u] && forward[NUM_UNITS+p];
+          wire result_selected = lane_active && forward[p];
+          wire writeback_selected = lane_active && forward[NUM_UNITS+p];
           // verilator lint_on UNUSEDSIGNAL
 
           assign result_hit[p] = forward[p] && result_wrote[p];
@@ -403,7 +408,7 @@ module pg_exec #(
           .hold(hold),
           .valid(ex1_valid_reg[u]),
           .execute(execute[u]),
-          .duplicate(1'b0),
+          .duplicate(ex1_dup_reg[u]),
           .slot(slot),
           .immediate(ex1_imm_reg[u*32+:32]),
           .operand_a(operand_a_mux),
@@ -435,8 +440,8 @@ module pg_exec #(
           .observe_shift(observe_shift),
           .observe_mac_valid(observe_mac_valid),
           .observe_mac(observe_mac),
-          .check_value(),
-          .mac_check_value()
+          .check_value(check_value[u*`PG_DUP_CHECK_W+:`PG_DUP_CHECK_W]),
+          .mac_check_value(mac_check_value[u*`PG_DUP_MAC_CHECK_W+:`PG_DUP_MAC_CHECK_W])
       );
     end
   endgenerate
@@ -485,9 +490,9 @@ module pg_exec #(
   // writes happen only at edges without hold, and reset reports none
   wire write_allowed = rst_n && !hold;
 
-  assign rf_write_enable   = unit_write_request & {NUM_UNITS{write_allowed}};
+  assign rf_write_enable = unit_write_request & {NUM_UNITS{write_allowed}};
   assign pred_write_enable = unit_pred_request & {NUM_UNITS{write_allowed}};
-  assign acc_write_enable  = unit_acc_request & {NUM_UNITS{write_allowed}};
+  assign acc_write_enable = unit_acc_request & {NUM_UNITS{write_allowed}};
 
   assign ctrl_read_data = regfile_ctrl_data;
 
@@ -560,9 +565,5 @@ module pg_exec #(
   end
 
   assign dbg_rdata = dbg_rdata_reg;
-
-  // placeholder until the compare registers are written
-  assign check_value = {NUM_UNITS * `PG_DUP_CHECK_W{1'b0}};
-  assign mac_check_value = {NUM_UNITS * `PG_DUP_MAC_CHECK_W{1'b0}};
 
 endmodule

@@ -3,52 +3,52 @@
 module pg_unit #(
     parameter [`PG_OPS_W-1:0] OPS = 3'b111
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      hold,
-    input  wire                      valid,
-    input  wire                      execute,
-    input  wire                      duplicate,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           hold,
+    input  wire                           valid,
+    input  wire                           execute,
+    input  wire                           duplicate,
     // the predicate fields are evaluated outside the unit
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [    `PG_SLOT_W-1:0] slot,
+    input  wire [         `PG_SLOT_W-1:0] slot,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire [              31:0] immediate,
-    input  wire [              31:0] operand_a,
-    input  wire [              31:0] operand_b,
-    output wire                      pred_write_request,
-    output wire [`PG_PRED_IDX_W-1:0] pred_write_index,
-    output wire                      pred_write_value,
-    output wire [ `PG_ACC_IDX_W-1:0] acc_read_index,
+    input  wire [                   31:0] immediate,
+    input  wire [                   31:0] operand_a,
+    input  wire [                   31:0] operand_b,
+    output wire                           pred_write_request,
+    output wire [     `PG_PRED_IDX_W-1:0] pred_write_index,
+    output wire                           pred_write_value,
+    output wire [      `PG_ACC_IDX_W-1:0] acc_read_index,
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [     `PG_ACC_W-1:0] acc_read_data,
+    input  wire [          `PG_ACC_W-1:0] acc_read_data,
     // verilator lint_on UNUSEDSIGNAL
-    output wire                      acc_write_request,
-    output wire [ `PG_ACC_IDX_W-1:0] acc_write_index,
-    output wire [     `PG_ACC_W-1:0] acc_write_data,
-    input  wire                      load_valid,
-    input  wire [ `PG_REG_IDX_W-1:0] load_rd,
-    input  wire [              31:0] load_data,
-    output wire                      write_request,
-    output wire [ `PG_REG_IDX_W-1:0] write_addr,
-    output wire [              31:0] write_data,
-    output wire                      write_load,
-    output wire [              31:0] result_value,
-    output wire                      result_wrote,
-    output wire [              31:0] writeback_value,
-    output wire                      writeback_wrote,
-    output wire                      writeback_load,
+    output wire                           acc_write_request,
+    output wire [      `PG_ACC_IDX_W-1:0] acc_write_index,
+    output wire [          `PG_ACC_W-1:0] acc_write_data,
+    input  wire                           load_valid,
+    input  wire [      `PG_REG_IDX_W-1:0] load_rd,
+    input  wire [                   31:0] load_data,
+    output wire                           write_request,
+    output wire [      `PG_REG_IDX_W-1:0] write_addr,
+    output wire [                   31:0] write_data,
+    output wire                           write_load,
+    output wire [                   31:0] result_value,
+    output wire                           result_wrote,
+    output wire [                   31:0] writeback_value,
+    output wire                           writeback_wrote,
+    output wire                           writeback_load,
     // test accumulator inputs, unread on a unit without a multiply-accumulate operator
     // verilator lint_off UNUSEDSIGNAL
-    input  wire                      test_mode,
-    input  wire                      test_acc_load,
-    input  wire [     `PG_ACC_W-1:0] test_acc_value,
+    input  wire                           test_mode,
+    input  wire                           test_acc_load,
+    input  wire [          `PG_ACC_W-1:0] test_acc_value,
     // verilator lint_on UNUSEDSIGNAL
-    output wire [    `PG_MISR_W-1:0] observe_alu,
-    output wire [    `PG_MISR_W-1:0] observe_shift,
-    output wire                      observe_mac_valid,
-    output wire [    `PG_MISR_W-1:0] observe_mac,
-    output wire [`PG_DUP_CHECK_W-1:0] check_value,
+    output wire [         `PG_MISR_W-1:0] observe_alu,
+    output wire [         `PG_MISR_W-1:0] observe_shift,
+    output wire                           observe_mac_valid,
+    output wire [         `PG_MISR_W-1:0] observe_mac,
+    output wire [    `PG_DUP_CHECK_W-1:0] check_value,
     output wire [`PG_DUP_MAC_CHECK_W-1:0] mac_check_value
 );
 
@@ -76,11 +76,14 @@ module pg_unit #(
   wire forwards = (is_alu && !is_compare) || is_shift || is_link;
   wire writes_register = forwards || is_mul || is_accrd;
 
+  // a duplicate runs its operator like a primary but writes no state
+  wire active = valid || duplicate;
+
   // operator use in ex1, for the checkers
   // verilator lint_off UNUSEDSIGNAL
-  wire alu_valid = valid && (op_class == `PG_CLASS_ALU);
-  wire shift_valid = valid && (op_class == `PG_CLASS_SHIFT);
-  wire mac_valid = valid && (op_class == `PG_CLASS_MAC);
+  wire alu_valid = active && (op_class == `PG_CLASS_ALU);
+  wire shift_valid = active && (op_class == `PG_CLASS_SHIFT);
+  wire mac_valid = active && (op_class == `PG_CLASS_MAC);
   // verilator lint_on UNUSEDSIGNAL
 
   // ex1 operators
@@ -155,11 +158,24 @@ module pg_unit #(
     end
   end
 
+  // The result register also holds the compare copy of every alu and shift operation, whatever
+  // its predicate. Only ex2_forward_reg and ex2_write_reg let the value leave the unit.
+  wire check_load = active && (is_alu || is_shift);
+  reg  ex2_saturated_reg;
+
   always @(posedge clk) begin
-    if (!hold && execute && forwards) begin
+    if (!hold && ((execute && forwards) || check_load)) begin
       ex2_result_reg <= is_link ? immediate : is_shift ? shift_result : alu_result;
     end
   end
+
+  always @(posedge clk) begin
+    if (!hold && check_load) begin
+      ex2_saturated_reg <= is_shift && shift_saturated;
+    end
+  end
+
+  assign check_value = {ex2_saturated_reg, ex2_result_reg};
 
   // multiply-accumulate, ex1 and ex2
   wire [31:0] ex2_product;
@@ -182,6 +198,8 @@ module pg_unit #(
       reg ex2_accrd_reg;
       reg [`PG_ACC_W-1:0] ex2_test_value_reg;
       reg [`PG_ACC_W-1:0] test_acc_reg;
+      reg ex2_check_reg;
+      reg [`PG_DUP_MAC_CHECK_W-1:0] mac_check_reg;
 
       wire is_accwr = op == `PG_MAC_ACCWR;
       wire is_macz = op == `PG_MAC_MACZ;
@@ -207,6 +225,7 @@ module pg_unit #(
           ex2_test_load_reg <= 1'b0;
           ex2_product_out_reg <= 1'b0;
           ex2_accrd_reg <= 1'b0;
+          ex2_check_reg <= 1'b0;
         end else if (!hold) begin
           ex2_acc_write_reg <= execute && is_acc_write;
           ex2_acc_index_reg <= slot[`PG_F_ACC];
@@ -220,6 +239,7 @@ module pg_unit #(
           ex2_test_load_reg <= test_acc_load;
           ex2_product_out_reg <= !is_accrd && !is_accwr;
           ex2_accrd_reg <= is_accrd;
+          ex2_check_reg <= active && is_mac;
         end
       end
 
@@ -241,8 +261,9 @@ module pg_unit #(
         end
       end
 
+      // both sides of a pair need the term, also a duplicate and a primary predicated off
       always @(posedge clk) begin
-        if (!hold && execute && is_mac) begin
+        if (!hold && active && is_mac) begin
           ex2_term_reg <= term_next;
         end
       end
@@ -277,6 +298,15 @@ module pg_unit #(
       assign observe_mac = test_after ^ {{(`PG_MISR_W - 32) {1'b0}}, observed_result} ^
           {ex2_accrd_reg && clamped, {(`PG_MISR_W - 1) {1'b0}}};
 
+      // compare copy, taken at the end of ex2
+      always @(posedge clk) begin
+        if (!hold && ex2_check_reg) begin
+          mac_check_reg <= {ex2_accrd_reg && clamped, observed_result, mac_accumulate};
+        end
+      end
+
+      assign mac_check_value = mac_check_reg;
+
       assign acc_read_index = ex2_acc_read_reg;
       assign acc_write_request = ex2_acc_write_reg && !test_mode;
       assign acc_write_index = ex2_acc_index_reg;
@@ -293,6 +323,7 @@ module pg_unit #(
       assign ex2_product = 32'd0;
       assign observe_mac_valid = 1'b0;
       assign observe_mac = {`PG_MISR_W{1'b0}};
+      assign mac_check_value = {`PG_DUP_MAC_CHECK_W{1'b0}};
     end
   endgenerate
 
@@ -332,9 +363,5 @@ module pg_unit #(
   assign writeback_value = writeback_value_reg;
   assign writeback_wrote = writeback_wrote_reg;
   assign writeback_load  = writeback_load_reg;
-
-  // placeholder until the compare registers are written
-  assign check_value = {`PG_DUP_CHECK_W{1'b0}};
-  assign mac_check_value = {`PG_DUP_MAC_CHECK_W{1'b0}};
 
 endmodule

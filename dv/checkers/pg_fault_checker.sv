@@ -25,6 +25,7 @@ module pg_fault_checker #(
   logic [NUM_UNITS-1:0] operand_b_used;
   logic [PathBits-1:0] path_selected;
   logic map_empty;
+  logic self_test;
 
   // use nets, in the fault-map layout
   for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit_use
@@ -46,6 +47,9 @@ module pg_fault_checker #(
 
   assign map_empty = ~|{fmap_op, fmap_mux, fmap_path};
 
+  // self-test patterns drive every element on purpose, also one that an earlier run marked
+  assign self_test = u_exec.test_mode;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -54,29 +58,29 @@ module pg_fault_checker #(
   // no operation reaches an element marked faulty
   for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit_check
     a_alu_healthy :
-    assert property (alu_valid[unit] |-> !fmap_op[3*unit+`PG_OPERATOR_ALU])
+    assert property (alu_valid[unit] && !self_test |-> !fmap_op[3*unit+`PG_OPERATOR_ALU])
     else $error("unit %0d uses its ALU, which the fault map marks faulty", unit);
 
     a_shift_healthy :
-    assert property (shift_valid[unit] |-> !fmap_op[3*unit+`PG_OPERATOR_SHIFT])
+    assert property (shift_valid[unit] && !self_test |-> !fmap_op[3*unit+`PG_OPERATOR_SHIFT])
     else $error("unit %0d uses its shifter, which the fault map marks faulty", unit);
 
     a_mac_healthy :
-    assert property (mac_valid[unit] |-> !fmap_op[3*unit+`PG_OPERATOR_MAC])
+    assert property (mac_valid[unit] && !self_test |-> !fmap_op[3*unit+`PG_OPERATOR_MAC])
     else $error("unit %0d uses its MAC, which the fault map marks faulty", unit);
 
     a_mux_a_healthy :
-    assert property (operand_a_used[unit] |-> !fmap_mux[2*unit+`PG_OPERAND_A])
+    assert property (operand_a_used[unit] && !self_test |-> !fmap_mux[2*unit+`PG_OPERAND_A])
     else $error("unit %0d takes operand A through a read-port mux marked faulty", unit);
 
     a_mux_b_healthy :
-    assert property (operand_b_used[unit] |-> !fmap_mux[2*unit+`PG_OPERAND_B])
+    assert property (operand_b_used[unit] && !self_test |-> !fmap_mux[2*unit+`PG_OPERAND_B])
     else $error("unit %0d takes operand B through a read-port mux marked faulty", unit);
   end
 
   for (genvar index = 0; index < PathBits; index++) begin : g_path_check
     a_path_healthy :
-    assert property (path_selected[index] |-> !fmap_path[index])
+    assert property (path_selected[index] && !self_test |-> !fmap_path[index])
     else
       $error(
           "consumer %0d operand %0d has the %s path of producer %0d among its candidates, marked faulty",

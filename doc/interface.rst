@@ -464,7 +464,7 @@ Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP
      - DUP_STATUS
      - W1C, [2] WO
      - 0
-     - [0] MISMATCH, sticky, clearing it also clears DUP_SUSPECT. [1] HALTED: the core was halted for a mismatch. [2] writing one clears DUP_PARTICIPANTS, reads zero
+     - [0] MISMATCH, sticky, clearing it also clears DUP_SUSPECT. [1] HALTED: a mismatch requested a halt, also one that found the core already halting. [2] writing one clears DUP_PARTICIPANTS, reads zero
    * - 0x78
      - DUP_PAIRS
      - RO
@@ -498,7 +498,7 @@ The DUP registers are specified in :doc:`repair` (On-line duplicated execution).
 
    * - requests in one cycle
      - outcome
-   * - a host clear of DUP_STATUS.MISMATCH and the report of a mismatching pair
+   * - a host clear of DUP_STATUS.MISMATCH and the report of a mismatching pair (the clear acts in the cycle in which the register block takes the write)
      - MISMATCH stays set, DUP_RECORD takes the new pair, DUP_SUSPECT holds only the new pair's two operators, and IRQ_STATUS bit 7 and source 25 are raised, as for a mismatch with MISMATCH clear
    * - a host clear of DUP_STATUS.HALTED and a mismatch that halts the core
      - HALTED stays set

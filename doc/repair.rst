@@ -13,7 +13,7 @@ An operation *o* can run on unit *v* when all of the following hold:
 1. *v* has the operator that *o*'s class needs in the core's operator mix and its fault-map bit is clear. A memory operation needs a load-store unit instead, and a NOP can run anywhere. A control operation stays in slot 0.
 2. The read-port muxes of *v* for the operands that *o* reads (:doc:`isa`, register operands) are healthy.
 3. Every forwarding path that would deliver one of *o*'s operand candidates into *v* (:doc:`pipeline`) is healthy.
-4. If *v* is a load-store unit that issued a load in the previous issue cycle, *o* does not write a general register other than by a load.
+4. If *v* is a load-store unit that issued a load in the previous cycle, *o* does not write a general register other than by a load. Hold cycles, in which no stage moves, do not count, and a cycle in which ID issued nothing leaves no load behind.
 
 Conditions 1 and 2 are the static capability, computed in IF2 from the operator mix and the operator and mux bits of the fault map. Conditions 3 and 4 depend on the operations in flight and are checked in ID.
 
@@ -71,13 +71,13 @@ Boot self-test finds the faults present at boot. A fault that appears later is f
 Choice
 ~~~~~~
 
-The rotation R of a core is a number from 0 to NUM_UNITS-1. Cycle 0 is the first cycle whose closing ``clk`` edge samples ``rst_n`` high, and in cycle *c* R is ``floor(c / DUP_EPOCH) mod NUM_UNITS``, where DUP_EPOCH is a parameter of the cluster (1024 cycles by default). R advances at the end of every epoch whatever the core does. Only ``rst_n`` sets it back, so it depends neither on the bundles issued, the duplicates, START, HALT or a boot, nor on ENABLE. The start of unit *u* is ``S(u) = (R + u) mod NUM_UNITS``.
+The rotation R of a core is a number from 0 to NUM_UNITS-1. Cycle 0 is the first cycle whose closing ``clk`` edge samples ``rst_n`` high, and in cycle *c* R is ``floor(c / DUP_EPOCH) mod NUM_UNITS``, where DUP_EPOCH is a parameter of the cluster (1024 cycles by default, any value from 1 up). R advances at the end of every epoch whatever the core does. Only ``rst_n`` sets it back, so it depends neither on the bundles issued, the duplicates, START, HALT or a boot, nor on ENABLE. The start of unit *u* is ``S(u) = (R + u) mod NUM_UNITS``.
 
 In the first issue cycle of a bundle, when ENABLE is set, each unit *u* takes at most one duplicate as follows:
 
 1. *u* must be idle in the router's sense (a NOP in slot *u*, or *u* = 0 under BR, LOOP, RETI or HALT), and no operation may be rerouted to *u* in this cycle.
 2. The candidates are the slots whose operation is of class ALU, SHIFT or MAC. MFSR counts as an ALU operation. *u* looks at the slots S(u), S(u)+1, ... in turn, wrapping from NUM_UNITS-1 to 0, and picks the first candidate *s* for which *u* has the static capability (conditions 1 and 2 of the capability rule).
-3. The pick is confirmed when the operation of slot *s* issues on its own unit in this cycle (it is neither rerouted nor delayed), and *u* also meets conditions 3 and 4 of the capability rule for it: every forwarding path that the operation's operands take in this cycle is healthy into *u*, and if *u* issued a load in the previous issue cycle, the operation writes no general register.
+3. The pick is confirmed when the operation of slot *s* issues on its own unit in this cycle (it is neither rerouted nor delayed), and *u* also meets conditions 3 and 4 of the capability rule for it: every forwarding path that the operation's operands take in this cycle is healthy into *u*, and if *u* issued a load in the previous cycle, the operation writes no general register. A duplicate writes no register, but it follows condition 4 like the router's own choices.
 4. A confirmed pick issues the duplicate of *s* on *u*. An unconfirmed pick gives *u* no duplicate in this cycle, and no other candidate is tried.
 
 Memory and control operations are never duplicated, nor a delayed or rerouted operation, nor anything in the later issue cycles of a split bundle. Two idle units may duplicate the same operation. Because every start takes each value within NUM_UNITS epochs, an operation that keeps running is duplicated within NUM_UNITS epochs on every idle unit that can run it and confirms it.
@@ -85,7 +85,7 @@ Memory and control operations are never duplicated, nor a delayed or rerouted op
 Execution
 ~~~~~~~~~
 
-A duplicate is the same operation on another unit. It reads its operands through its own unit's read ports, read-port muxes and forwarding paths, and its own predicate and accumulator reads, so it also exercises the paths into its unit. It has no destination: it writes no register, predicate, accumulator or status, takes no scoreboard entry, is never a forwarding source or a forwarding candidate and raises no exception. It is executed whatever its predicate, and so is the primary's operator output for the compare.
+A duplicate is the same operation on another unit. It reads its operands through its own unit's read ports, read-port muxes and forwarding paths, and its own predicate and accumulator reads, so it also exercises the paths into its unit. It has no destination: it writes no register, predicate, accumulator or status, takes no scoreboard entry, is never a forwarding source or a forwarding candidate and raises no exception. It is executed whatever its predicate, and so is the primary's operator output for the compare. The predicate itself is therefore not compared, and a fault on a predicate read is not found by duplication.
 
 Compare
 ~~~~~~~
@@ -122,6 +122,8 @@ Recovery uses the existing repair steps. After a mismatch the host:
 2. runs REPAIR_CTRL.SELFTEST, which localizes the fault and writes the fault map, and waits for REPAIR_STATUS.SELFTEST_DONE,
 3. clears the pending interrupt (IRQ_PENDING bit 25), IRQ_STATUS bit 7 and DUP_STATUS.MISMATCH,
 4. reads DEFECT: if every class that the task needs (its task entry's REQ) is still healthy, it runs REPAIR_CTRL.REBIND over the program and waits for REBIND_DONE, then restarts the task with CTRL.START at its entry.
+
+Source 25 and IRQ_STATUS bit 7 are shared by all cores, and a core whose MISMATCH is already set raises no new event. After the event the host therefore reads DUP_STATUS of every core and recovers each core whose MISMATCH is set.
 
 If the new map leaves a class that the task needs with no healthy unit (the core's only multiplier, for example), the task cannot stay on that core. Task rebinding exists only in the global phase of boot, so recovery is then a new boot: the host halts every running core, clears the pending interrupt as above and sets CTRL.BOOT, which runs self-test on every core, moves the task to a core that can run it and restarts every task. Data that the tasks had written is reloaded from their images.
 

@@ -228,7 +228,6 @@ module pg_repair_regs #(
         reg ctrl_selftest_reg;
         reg ctrl_rebind_reg;
         reg [DUP_CTRL_W-1:0] dup_ctrl_reg;
-        reg [DUP_CLEAR_W-1:0] dup_clear_reg;
 
         wire block_write = write_enable && in_repair && (repair_core == CORE_INDEX);
         wire write_fmap0 = block_write && (repair_beat == BEAT_FMAP0);
@@ -307,18 +306,19 @@ module pg_repair_regs #(
           end
         end
 
-        // DUP_CTRL, and clear pulses from DUP_STATUS writes
+        // DUP_CTRL
         always @(posedge clk) begin
           if (!rst_n) begin
-            dup_ctrl_reg  <= {DUP_CTRL_W{1'b0}};
-            dup_clear_reg <= {DUP_CLEAR_W{1'b0}};
-          end else begin
-            if (write_dup && write_strobe[0]) begin
-              dup_ctrl_reg <= lane_data[0+:DUP_CTRL_W];
-            end
-            dup_clear_reg <= lane_data[32+:DUP_CLEAR_W] & {DUP_CLEAR_W{write_dup && write_strobe[4]}};
+            dup_ctrl_reg <= {DUP_CTRL_W{1'b0}};
+          end else if (write_dup && write_strobe[0]) begin
+            dup_ctrl_reg <= lane_data[0+:DUP_CTRL_W];
           end
         end
+
+        // DUP_STATUS clears reach the report in the write's own cycle, so a report that meets
+        // one wins over it as the meeting rules require
+        wire [DUP_CLEAR_W-1:0] dup_clear_now = lane_data[32+:DUP_CLEAR_W] &
+            {DUP_CLEAR_W{write_dup && write_strobe[4]}};
 
         wire [WORD_W-1:0] dup_ctrl_word = {{(WORD_W - DUP_CTRL_W) {1'b0}}, dup_ctrl_reg};
         wire [WORD_W-1:0] dup_status_word = {
@@ -372,7 +372,7 @@ module pg_repair_regs #(
         assign repair_ctrl_rebind[gk] = ctrl_rebind_reg;
         assign rebind_length[LEN_W*gk+:LEN_W] = rebind_len_reg;
         assign dup_ctrl[DUP_CTRL_W*gk+:DUP_CTRL_W] = dup_ctrl_reg;
-        assign dup_clear[DUP_CLEAR_W*gk+:DUP_CLEAR_W] = dup_clear_reg;
+        assign dup_clear[DUP_CLEAR_W*gk+:DUP_CLEAR_W] = dup_clear_now;
 
         assign block_view[gk*16*`PG_BUS_DW+:16*`PG_BUS_DW] = {
           {(7 * `PG_BUS_DW) {1'b0}},

@@ -247,16 +247,16 @@ module pg_core #(
                          access_ctrl_reg ? access_ctrl_rdata_reg : exec_dbg_rdata;
 
   // issue packet into the execution cluster
-  wire [           NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
+  wire [NU-1:0] exec_valid = test_mode ? test_issue_valid : issue_unit_valid;
   wire [NU*`PG_SLOT_W-1:0] exec_slot = test_mode ? test_issue_slot : issue_slot;
-  wire [        NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
-  wire [           NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
-  wire [           NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
-  wire [      NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
-  wire [      NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
-  wire [           NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
-  wire [           NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
-  wire [           NU-1:0] exec_dup = issue_dup_valid & {NU{!test_mode}};
+  wire [NU*32-1:0] exec_imm = test_mode ? test_issue_imm : issue_imm;
+  wire [NU-1:0] exec_use_a = test_mode ? test_issue_use_a : issue_use_a;
+  wire [NU-1:0] exec_use_b = test_mode ? test_issue_use_b : issue_use_b;
+  wire [NU*2*NU-1:0] exec_forward_a = test_mode ? test_issue_forward_a : issue_forward_a;
+  wire [NU*2*NU-1:0] exec_forward_b = test_mode ? test_issue_forward_b : issue_forward_b;
+  wire [NU-1:0] exec_capture = issue_capture & {NU{!test_mode}};
+  wire [NU-1:0] exec_captured = issue_captured & {NU{!test_mode}};
+  wire [NU-1:0] exec_dup = issue_dup_valid & {NU{!test_mode}};
 
   // duplicated execution, off in test mode
   wire dup_enable = dup_ctrl[`PG_DUP_CTRL_ENABLE] && !test_mode;

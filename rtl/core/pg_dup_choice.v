@@ -20,7 +20,7 @@ module pg_dup_choice #(
 
   localparam NU = NUM_UNITS;
   localparam CW = `PG_CLASS_W;
-  localparam EPOCH_W = $clog2(DUP_EPOCH);
+  localparam EPOCH_W = (DUP_EPOCH > 1) ? $clog2(DUP_EPOCH) : 1;
   localparam integer EPOCH_LAST = DUP_EPOCH - 1;
   localparam integer ROTATION_LAST = NU - 1;
 

@@ -3,6 +3,7 @@ dv/tb/pg_retire_monitor.sv
 dv/tb/pg_irq_monitor.sv
 dv/tb/pg_fault_plant.sv
 dv/checkers/pg_fault_checker.sv
+dv/checkers/pg_dup_checker.sv
 dv/checkers/pg_boundary_checker.sv
 dv/tb/tb_top.sv
 dv/checkers/pg_router_checker.sv
@@ -26,6 +27,7 @@ dv/checkers/pg_repair_port_checker.sv
 dv/checkers/pg_axi_mgr_checker.sv
 dv/checkers/pg_fifo_checker.sv
 dv/checkers/pg_cover_router.sv
+dv/checkers/pg_cover_dup.sv
 dv/checkers/pg_cover_engine.sv
 dv/checkers/pg_cover_coord.sv
 dv/checkers/pg_cover_firewall.sv

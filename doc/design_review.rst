@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work against the requirements and the plan alone, and a second review worked six further cases through the revised plan. Every finding of these two rounds (DR and R2) was fixed in the plan before RTL was written. Once the RTL was complete, a router change proposed for the kernel target was reviewed in the same way and withdrawn (KR-1 to KR-5). The default mix that followed, with a multiply-accumulate operator on every unit, was reviewed before the release by working the kernels' schedules by hand (KR-6 and KR-7). That round found no correctness fault, and KR-7 records the cases it checked that hold. The transfer abort, the repair port's host rights, the MFSR of CYCLE in a split bundle, the TCK limit and the per-domain resets were added to the specification after the RTL was complete, and a third round worked concrete cases through them (CR-1 to CR-5). Cases of that round that showed no fault have no row. The CR rows were found on the specification, the testbench and the model, without reading the RTL. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
+The architecture was reviewed before design work against the requirements and the plan alone, and a second review worked six further cases through the revised plan. Every finding of these two rounds (DR and R2) was fixed in the plan before RTL was written. Once the RTL was complete, a router change proposed for the kernel target was reviewed in the same way and withdrawn (KR-1 to KR-5). The default mix that followed, with a multiply-accumulate operator on every unit, was reviewed before the release by working the kernels' schedules by hand (KR-6 and KR-7). That round found no correctness fault, and KR-7 records the cases it checked that hold. The transfer abort, the repair port's host rights, the MFSR of CYCLE in a split bundle, the TCK limit and the per-domain resets were added to the specification after the RTL was complete, and a third round worked concrete cases through them (CR-1 to CR-5). Cases of that round that showed no fault have no row. The CR rows were found on the specification, the testbench and the model, without reading the RTL. On-line duplicated execution, the first feature after release 1.0, was reviewed from its plan and the released specification before its RTL was written (DD-1 to DD-5), and the tests of these rows were written from the specification without reading the RTL. The last column names the run that covers the finding (``make test-RUN-CONFIG`` at the four builds, ``make unit-NAME-SEED`` or another make target) with its status in the last full run. Where the finding's unit is not built, it names the planned test of :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +211,28 @@ The architecture was reviewed before design work against the requirements and th
      - minor
      - None in the design, because the host learns that boot has ended from IRQ_STATUS bit 0 and can read STATUS.ABORTED then. The interface chapter says so beside sources 23 and 24.
      - ``cr_abort_write_burst`` and ``cr_abort_last_descriptor`` at default and minimal, which check that neither source is raised, passing
+   * - DD-1
+     - A duplicate start that advances by one per bundle aliases with the loop length. In a two-bundle loop X, Y with unit 3 idle and four candidates in each, X is always copied from slots 0 and 2 and Y from slots 1 and 5, so the MAC in X's slot 1 is never copied and a field fault in it is never found.
+     - serious
+     - The rotation start advances once per epoch of DUP_EPOCH cycles, whatever the core issues and whatever ID confirms, and each idle unit takes the first capable candidate at or after its own start. Every operation that keeps running is copied within NUM_UNITS epochs on every idle unit that can run it (Choice in :doc:`repair`).
+     - ``dup_dd1_rotation`` at default, passing: that loop, started a few cycles into an epoch of rotation 5, with a stuck product bit planted on unit 1's MAC. The mismatch comes about five epochs later, in the first epoch of rotation 4, at the cycle that the choice rule gives for X's first copy on unit 3, and within NUM_UNITS epochs of the start. DUP_RECORD names X with primary 1, duplicate 3 and the MAC, DUP_SUSPECT holds the MACs of units 1 and 3, DUP_PAIRS, DUP_MISMATCHES and DUP_PARTICIPANTS follow the choice rule, one event is raised, and the results equal the model's except the accumulator that the faulty MAC writes
+   * - DD-2
+     - A choice made in IF2 and refused in ID stops a start that advances only on a confirmed duplicate. In a FIR loop the full bundle never copies, and the other bundle's first candidate for idle load-store unit 4 is an ADDI, which the multi-cycle rule refuses after unit 4's load, so the loop gets no duplicate at all.
+     - serious
+     - The epoch rule of DD-1, which advances whatever ID decides. An unconfirmed pick gives no duplicate in that cycle and no other candidate is tried.
+     - ``dup_dd2_fir`` at default, passing: a full bundle of four MACs, a load on unit 4 and a store, and a bundle of four MACs and a pointer ADDI on unit 5 with unit 4 idle, started in an epoch of rotation 0, where unit 4's pick is the refused ADDI, and run for more than six epochs. The loop adds compared pairs, DUP_PARTICIPANTS holds the MACs of units 0 to 3 and of unit 4, DUP_PAIRS and DUP_PARTICIPANTS equal the choice rule and the duplication checker, nothing mismatches, and the results equal the model's
+   * - DD-3
+     - A mismatch interrupt on every mismatch livelocks a task. With a permanent fault on a unit that copies in every pass, the bundles already past ID mismatch after the take and set the pending bit again, which the handler cannot clear, so the interrupt is taken again after every RETI.
+     - serious
+     - IRQ_STATUS bit 7 and source 25 are raised only when DUP_STATUS.MISMATCH goes from clear to set, a host clear re-arms them, and recovery clears the pending bit before the task starts again.
+     - ``dup_dd3_irq_once`` at default and minimal, passing: a stuck bit in unit 1's ALU, a loop in which unit 1 copies one bundle and executes an add of the other as a primary, and source 25 routed to the core's own task with a logging handler. The handler is taken exactly once, at a boundary that the model accepts, the task ends, and the results equal the model's except the register that the faulty ALU writes
+   * - DD-4
+     - Recovery by self-test and rebinding fails when self-test removes a class that the task needs. On the heterogeneous build's single-multiplier core, a field fault on unit 1's read-port mux fails all of unit 1's operator sessions, diagnosis marks every operator of unit 1, and after START the first MAC bundle halts the core with CAUSE 3.
+     - serious
+     - Task rebinding exists only in the global phase of boot, so the recovery of such a task is a new boot (CTRL.BOOT), which moves the task and restarts every task. The repair chapter (Recovery) says so.
+     - ``dup_dd4_new_boot`` at hetero, passing: a stuck bit on the operand-A mux of core 1's unit 1 is found by duplication, the host halts core 1 and runs REPAIR_CTRL.SELFTEST, which writes the expected map and defect record and clears the MAC class in DEFECT, clears the report and pending source 25, halts every core and sets CTRL.BOOT with self-test and rebinding. Task 1 moves to core 2 as the model plans, the coordinator registers and the new map follow the model, and the results of the new boot equal the model's
+   * - DD-5
+     - A host clear of MISMATCH in the cycle in which pair B mismatches loses B's report. The flag stays set by the rule for a W1C bit that the hardware sets in the cycle of a clear, DUP_RECORD keeps the earlier pair A, and with DD-3's fix no event is raised for B, so the host is never told.
+     - serious
+     - A mismatch in the cycle of a host clear of MISMATCH is reported as if the flag were clear: it takes DUP_RECORD, sets DUP_SUSPECT to its own pair and raises the event (the meeting table of the DUP registers in :doc:`interface`).
+     - ``dup_dd5_clear_race`` at default and minimal, passing: A's primary on unit 1 with a stuck ALU bit and B's duplicate on unit 1, each alone in its bundle, run again by CTRL.START while a cycle-exact host write clears MISMATCH one cycle later in each run, across the cycle of B's report (17 runs, checked to be cycle-exact by the cycles of A's event). Every clear up to that cycle ends with the record naming B, MISMATCH set, DUP_SUSPECT holding B's two operators, IRQ_STATUS bit 7 and source 25 set again and one event for B, every later clear with MISMATCH clear and A's record, and the sweep reaches both

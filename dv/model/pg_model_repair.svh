@@ -360,30 +360,67 @@
       end
     endfunction
 
-    // register block offsets that only the host and the debug module write while no boot runs
-    function bit boot_register(int offset, output int core_of);
+    // rules of the rights table for one register word. Registers of cores and tasks that the
+    // build does not have count as unused offsets.
+    localparam int RIGHTS_OPEN = 0;
+    localparam int RIGHTS_ANY_TIME = 1;
+    localparam int RIGHTS_NO_BOOT = 2;
+    localparam int RIGHTS_NO_BOOT_HALTED = 3;
+    localparam int RIGHTS_FMAP = 4;
+    localparam int RIGHTS_KEY = 5;
+
+    localparam int REPAIR_BASE = int'(`PG_REG_REPAIR_BASE);
+    localparam int REPAIR_STRIDE = int'(`PG_REG_REPAIR_STRIDE);
+    localparam int FMAP_BYTES = int'(`PG_REP_FMAP_PATH) + 4 * MAX_UNITS;
+    localparam int FMAP_BURST_BYTES = 'h30;
+
+    // the rule of a register word; core_of is the core whose halt or repair port the rule names
+    function int register_rule(int offset, output int core_of);
+      int word;
       core_of = -1;
-      if (offset == REG_NUM_TASKS || offset == REG_BOOT_TABLE || offset == int'(`PG_REG_REPAIR_CFG) ||
-          offset == int'(`PG_REG_BARRIER_LIMIT) || offset == int'(`PG_REG_WATCHDOG_LIMIT))
-        return 1'b1;
-      if (offset >= REG_TASK_BASE && offset < REG_REMAP_BASE + 4 * MAX_CORES) return 1'b1;
-      if (offset >= REG_CORE_BASE && offset < REG_CORE_BASE + REG_CORE_STRIDE * MAX_CORES) begin
-        int word;
+      offset = offset & 'hFFFC;
+
+      // cluster registers
+      case (offset)
+        REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_WIN_BASE, int'(`PG_REG_FW_INFO), REG_IRQ_PENDING:
+          return RIGHTS_ANY_TIME;
+        REG_BOOT_TABLE, REG_NUM_TASKS, int'(`PG_REG_REPAIR_CFG), int'(`PG_REG_BARRIER_LIMIT),
+            int'(`PG_REG_WATCHDOG_LIMIT):
+          return RIGHTS_NO_BOOT;
+        default: ;
+      endcase
+      if (offset >= REG_IRQ_ROUTE && offset < REG_IRQ_ROUTE + 4 * IRQ_SOURCES) return RIGHTS_ANY_TIME;
+
+      // task entries and remap table
+      if (offset >= REG_TASK_BASE && offset < REG_TASK_BASE + REG_TASK_STRIDE * num_cores) return RIGHTS_NO_BOOT;
+      if (offset >= REG_REMAP_BASE && offset < REG_REMAP_BASE + 4 * num_cores) return RIGHTS_NO_BOOT;
+
+      // per-core blocks
+      if (offset >= REG_CORE_BASE && offset < REG_CORE_BASE + REG_CORE_STRIDE * num_cores) begin
         word = (offset - REG_CORE_BASE) % REG_CORE_STRIDE;
-        return word == CREG_ENTRY || word == int'(`PG_CORE_CTRL);
+        if (word == int'(`PG_CORE_CTRL) || word == CREG_ENTRY) return RIGHTS_NO_BOOT;
+        if (word == CREG_VBASE || word == int'(`PG_CORE_ECC_STATUS)) return RIGHTS_ANY_TIME;
+        return RIGHTS_OPEN;
       end
-      if (offset >= REG_XFER_BASE && offset < REG_XFER_BASE + REG_XFER_STRIDE * MAX_CORES) begin
-        int word;
+      if (offset >= REG_XFER_BASE && offset < REG_XFER_BASE + REG_XFER_STRIDE * num_cores) begin
         word = (offset - REG_XFER_BASE) % REG_XFER_STRIDE;
-        return word == 0 || word == 4;
+        if (word == int'(`PG_XFER_DESC) || word == int'(`PG_XFER_CTRL)) return RIGHTS_NO_BOOT;
+        return RIGHTS_OPEN;
       end
-      if (offset >= int'(`PG_REG_REPAIR_BASE) && offset < int'(`PG_REG_REPAIR_BASE) + int'(`PG_REG_REPAIR_STRIDE) * MAX_CORES) begin
-        int word;
-        word = (offset - int'(`PG_REG_REPAIR_BASE)) % int'(`PG_REG_REPAIR_STRIDE);
-        core_of = (offset - int'(`PG_REG_REPAIR_BASE)) / int'(`PG_REG_REPAIR_STRIDE);
-        return word == int'(`PG_REP_ROUTER) || word == int'(`PG_REP_REPAIR_CTRL) || word == int'(`PG_REP_REBIND_LEN);
+      if (offset >= REPAIR_BASE && offset < REPAIR_BASE + REPAIR_STRIDE * num_cores) begin
+        core_of = (offset - REPAIR_BASE) / REPAIR_STRIDE;
+        word = (offset - REPAIR_BASE) % REPAIR_STRIDE;
+        if (word < FMAP_BYTES) return RIGHTS_FMAP;
+        case (word)
+          int'(`PG_REP_ROUTER), int'(`PG_REP_REPAIR_CTRL), int'(`PG_REP_REBIND_LEN): return RIGHTS_NO_BOOT_HALTED;
+          int'(`PG_REP_KEY): return RIGHTS_KEY;
+          int'(`PG_REP_DUP_CTRL), int'(`PG_REP_DUP_STATUS): return RIGHTS_ANY_TIME;
+          default: return RIGHTS_OPEN;
+        endcase
       end
-      return 1'b0;
+
+      // RO registers and unused offsets
+      return RIGHTS_OPEN;
     endfunction
 
     function bit write_allowed(int kind, int initiator_core, bit [31:0] addr);
@@ -412,27 +449,51 @@
         return 1'b0;
       end
 
-      // register block
+      // register block: the load-store ports write nothing there, and every other initiator
+      // may write RO registers and unused offsets
       if (addr >= ADDR_CSR_BASE && addr < ADDR_CSR_BASE + CSR_BYTES) begin
-        int offset;
-        int word;
+        int rule;
         int core_of;
-        offset = int'(addr[15:0]) & 'hFFFC;
         if (kind == FW_LSU) return 1'b0;
-        if (offset >= int'(`PG_REG_REPAIR_BASE) && offset < int'(`PG_REG_REPAIR_BASE) + int'(`PG_REG_REPAIR_STRIDE) * MAX_CORES) begin
-          target = (offset - int'(`PG_REG_REPAIR_BASE)) / int'(`PG_REG_REPAIR_STRIDE);
-          word = (offset - int'(`PG_REG_REPAIR_BASE)) % int'(`PG_REG_REPAIR_STRIDE);
-          if (word == int'(`PG_REP_KEY)) return kind == FW_REPAIR && initiator_core == target;
-          if (word < int'(`PG_REP_DEFECT)) begin
-            if (kind == FW_REPAIR) return initiator_core == target && fw_boot_running && !fw_core_reported[target];
-            return !fw_boot_running && fw_core_halted[target];
-          end
+        rule = register_rule(int'(addr[15:0]), core_of);
+        if (rule == RIGHTS_OPEN) return 1'b1;
+        if (kind == FW_REPAIR) begin
+          if (rule == RIGHTS_KEY) return initiator_core == core_of;
+          if (rule == RIGHTS_FMAP) return initiator_core == core_of && fw_boot_running && !fw_core_reported[core_of];
+          return 1'b0;
         end
-        if (kind == FW_REPAIR) return 1'b0;
-        if (boot_register(offset, core_of)) return !fw_boot_running && (core_of < 0 || fw_core_halted[core_of]);
-        return 1'b1;
+        case (rule)
+          RIGHTS_NO_BOOT: return !fw_boot_running;
+          RIGHTS_NO_BOOT_HALTED, RIGHTS_FMAP: return !fw_boot_running && fw_core_halted[core_of];
+          RIGHTS_KEY: return 1'b0;
+          default: return 1'b1;
+        endcase
       end
 
       // external memory and undecoded addresses, whose answer is the decoder's
+      return 1'b1;
+    endfunction
+
+    // a write burst of 16-byte beats from addr, judged as a whole on its first beat. A register
+    // burst of more than one beat is taken only inside one core's fault-map words, under the
+    // FMAP rule, and a single register beat only when every word with a set strobe is taken.
+    function bit write_burst_allowed(int kind, int initiator_core, bit [31:0] addr, bit [15:0] strobes[$]);
+      bit [31:0] line;
+      line = addr & ~32'hF;
+      if (line >= ADDR_CSR_BASE && line < ADDR_CSR_BASE + CSR_BYTES) begin
+        if (kind == FW_LSU) return 1'b0;
+        if (strobes.size() > 1) begin
+          int offset;
+          int core_of;
+          offset = int'(line[15:0]);
+          if (register_rule(offset, core_of) != RIGHTS_FMAP) return 1'b0;
+          if (offset - (REPAIR_BASE + REPAIR_STRIDE * core_of) + 16 * strobes.size() > FMAP_BURST_BYTES) return 1'b0;
+          return write_allowed(kind, initiator_core, line);
+        end
+        for (int word = 0; word < 4; word++)
+          if (strobes[0][4*word+:4] != 4'h0 && !write_allowed(kind, initiator_core, line + 32'(4 * word))) return 1'b0;
+        return 1'b1;
+      end
+      foreach (strobes[beat]) if (!write_allowed(kind, initiator_core, line + 32'(16 * beat))) return 1'b0;
       return 1'b1;
     endfunction

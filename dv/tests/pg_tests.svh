@@ -57,6 +57,7 @@
   `include "test_regs_contention.svh"
   `include "test_dup_detect.svh"
   `include "test_dup_review.svh"
+  `include "test_regs_rights.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -196,6 +197,7 @@
   `PG_TEST(dup_holds)
   `PG_TEST(dup_control)
   `PG_TEST(dup_reset)
+  `PG_TEST(regs_rights)
 `endif
 
   task automatic run_test(string name);

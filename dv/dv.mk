@@ -69,7 +69,7 @@ dv_seeded = $(firstword $(foreach test,$(DV_SEEDED_TESTS),$(if $(filter $(test)%
 dv_test = $(or $(call dv_seeded,$(1)),$(1))
 dv_seed = $(if $(call dv_seeded,$(1)),$(patsubst $(call dv_seeded,$(1))%,%,$(1)),1)
 dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed,$(1)) \
-  $(if $(filter kernel_target_%,$(1)),+KERNEL_TARGET_LIST=$(DV_KERNEL_TARGET_LIST))
+  $(if $(filter kernel_target_% dup_zero_cycles,$(1)),+KERNEL_TARGET_LIST=$(DV_KERNEL_TARGET_LIST))
 
 # make starts the runs in this order, so that no long run is left to the end: the largest configuration
 # first and, within one, the runs that took longest (a random initial state, repeated boots with self-test)
@@ -152,11 +152,13 @@ dv_other_configs := minimal hetero maximal
 dv_ci_first = $(firstword $(foreach config,$(dv_other_configs),$(if $(filter $(1),$(DV_RUNS_$(config))),$(config))))
 dv_ci_extra = $(foreach run,$(sort $(foreach config,$(dv_other_configs),$(DV_RUNS_$(config)))), \
   $(if $(filter $(run),$(DV_RUNS_default)),,$(DV_BUILD)/$(1)/$(call dv_ci_first,$(run))/$(run).result))
-# a few runs of the heterogeneous and maximal builds, so that every build runs in the simulator too
-DV_CI_SPREAD := smoke random1 fault_random1
+# a few runs of the heterogeneous and maximal builds, so that every build runs in the simulator too,
+# the random programs with duplication on among them
+DV_CI_SPREAD := smoke random1 fault_random1 dup_random dup_fault_random
 # runs that CI takes at the minimal build: the CR-2 case of cr_host_chain_rights differs there, and
-# regs_contention runs there alone, as one short run
-DV_CI_MINIMAL := cr_host_chain_rights regs_contention
+# regs_contention runs there alone, as one short run, and the random programs with duplication on
+# take their fourth build there
+DV_CI_MINIMAL := cr_host_chain_rights regs_contention dup_random dup_fault_random
 DV_CI_MINIMAL_ONLY := regs_contention
 DV_CI_RESULTS := $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/maximal/$(run).result) \
   $(filter-out $(foreach run,$(DV_CI_MINIMAL_ONLY),$(DV_BUILD)/sim/default/$(run).result), \

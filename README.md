@@ -46,14 +46,15 @@ The cluster finds permanent datapath faults at boot and works around them. A sel
 - Program rebinding engine per core: breadth-first search of the rebinding graph with rotations, forwarding and interlock checks against the previous bundles as rewritten, no exchange of two stores, fallback marks for bundles it cannot fix, and a known-answer check for the guard.
 - Repair coordinator: local phase on all cores in parallel (self-test, guard with key sequence, class check, load, rebinding), barrier with a time limit, election of a repair master, foreign repair of declined cores, task rebinding to a spare core or a swap partner, a progress watchdog with re-election, and release with each core's ENTRY written.
 - Region firewall in every crossbar initiator and on the host's register path, with its register classes built from the named register offsets, repair privileges granted by the coordinator, the host's rights carried by the requests of transfers and rebinding that the host starts, and refusals logged in FW_ADDR and FW_INFO.
-- Interrupt controller with 32 sources (the `irq_in` lines and nine cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core. A core takes an interrupt at a bundle boundary outside delay slots and never between the issue cycles of a split bundle, with EPC, CAUSE, a mask until RETI and a vector per source.
+- Interrupt controller with 32 sources (the `irq_in` lines and ten cluster events), a route per source to a task and so through the remap table to its core, 16 priorities, and a registered offer to each running core. A core takes an interrupt at a bundle boundary outside delay slots and never between the issue cycles of a split bundle, with EPC, CAUSE, a mask until RETI and a vector per source.
+- On-line duplicated execution for faults that appear after boot (`doc/repair.rst`, On-line duplicated execution): in a bundle's first issue cycle every unit that the router leaves idle may run a copy of one ALU, SHIFT or MAC-class operation of the bundle, chosen by a rotation that advances once per epoch of 1,024 cycles (parameter DUP_EPOCH) and confirmed by the router's own capability rules, so a copy never reaches a faulty element. A copy writes no state. Its operator output is compared with the original's in EX2 (ALU, SHIFT) or EX3 (MAC class), and the core's repair block counts pairs and mismatches and keeps a sticky flag, the first mismatch (bundle, units, operator), a suspect mask and a participation mask (DUP_CTRL to DUP_PARTICIPANTS, `doc/interface.rst`). The first mismatch raises IRQ_STATUS bit 7 and interrupt source 25, and an optional halt stops the core within four (ALU, SHIFT) or five (MAC) issue cycles. Duplication adds no cycle and is off after reset and in test mode. Recovery uses self-test, rebinding and, where a task loses a required class, a new boot.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a debug access register: halt, resume and single step of each core, four bundle-address breakpoints per core, register access of a halted core, and cluster memory access as a crossbar initiator, all across a four-phase handshake to the core clock, with TCK up to a quarter of the clk rate (`doc/interface.rst`).
 
 Parameters: NUM_CORES 1 to 8, NUM_UNITS 2 to 8, NUM_REGS 32 or 64, UNIT_OPS (all zero selects the default mix, an ALU and a multiply-accumulate operator on every unit and shifters on units 0, 2 and 3 from six units up, on unit 0 and one other unit in smaller builds, `doc/overview.rst`). The register header for software is `include/pg_regs.h`.
 
 ## Release 1.0
 
-Release 1.0 contains every feature listed above, and every unit runs at the top level of the four shipped builds. The default mix puts an ALU and a multiply-accumulate operator on every unit, so that a faulty MAC always leaves five healthy ones, and the hand-scheduled FIR kernels keep their read-out bundles free of memory operations. The RAM wrapper's macro branch runs in simulation on the models of the ASAP7 macros, and the layout gives hold its own clock uncertainty. The customer's measures stand as follows, each figure from the make target beside it (details under Measured results).
+Release 1.0 contains every feature listed above but on-line duplicated execution, which followed it (next section), and every unit runs at the top level of the four shipped builds. The default mix puts an ALU and a multiply-accumulate operator on every unit, so that a faulty MAC always leaves five healthy ones, and the hand-scheduled FIR kernels keep their read-out bundles free of memory operations. The RAM wrapper's macro branch runs in simulation on the models of the ASAP7 macros, and the layout gives hold its own clock uncertainty. The customer's measures stand as follows, each figure from the make target beside it (details under Measured results).
 
 | measure | target | release 1.0 | make target |
 |---|---|---|---|

@@ -130,15 +130,15 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns (only exactly that operator's fault-map bit set counts) | 14,231 of 14,283 (99.64%): ALU 99.62%, shifter 99.55%, MAC 99.68%, 117 of them by the top-off patterns. The 52 missed are proved by SAT to show under no legal encoding, and the netlists have no tied cell input and no gate without an output | 98% | `make diagnosis` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 929-bundle images (900 of them random bundles), BOOT_CYCLES from reset release | 31,959 cycles with 4 cores, 40,247 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | engine, 1024-bundle image with one multiplier fault, default mix of each unit count | 6,602 to 6,701 cycles at two to eight units (6,672 at six, 6,608 at eight) | under 16,000 at six units | `make unit-engine` |
-| one core with router and self-test, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +241.1 ps (EX1 execute, every other stage +248 ps or more, ID decode +415.6 ps), 117,286 cells, area 52,259 um2. 3 min with 3 synthesis threads | no negative slack | `make synth-core` |
-| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +215.9 ps (EX2), 724,789 cells with 96,900 registers and 48 RAM macros, area 246,542 um2, none with two inputs on one net; self-test units +1,078 ps. 22 min with 3 synthesis threads on a shared machine | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
+| one core with router, self-test and duplicated execution, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +214.9 ps (EX1 execute, load-store unit +223.1 ps, every other stage +266 ps or more, ID decode +384.7 ps, the duplicate choice, compare, report and check registers +556 ps or more), 123,103 cells with 11,411 registers, area 53,128 um2. 27 s with 3 synthesis threads | no negative slack | `make synth-core` |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe | worst setup slack +234.3 ps (core IF1 fetch), 759,911 cells with 100,238 registers and 48 RAM macros, area 250,830 um2, none with two inputs on one net; self-test units +1,033 ps. 2 min 20 s with 3 synthesis threads | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +806 ps, 18,785 cells; +640 ps, 29,168 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The figures of `make synth-core`, `make synth`, `make synth-engine`, the self-test, engine and boot cycles and `make diagnosis` were measured on revision 28b653d, and the gate-level runs on its netlist, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. Both rows were made on revision f9d0541, whose RTL is that of the release but for the simulation models of the RAM macros, which synthesis replaces by the macros. The core took 16 minutes 36 seconds and the cluster 19 minutes 20 seconds on three threads (`PNR_JOBS`), on a machine loaded by other jobs. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth-core` and `make synth`, the gate-level runs on the netlist of `make synth` and the core's layout were measured on revision 0662261, which holds duplicated execution. The figures of `make synth-engine`, the self-test, engine and boot cycles and `make diagnosis` were measured on revision 28b653d, whose engine, self-test and operators are those of today, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. The core's row was made on revision 0662261 in 2 minutes 39 seconds on three threads (`PNR_JOBS=3`), with a peak of 2.5 GB. The cluster's row was made on revision f9d0541, whose RTL is that of the release but for the simulation models of the RAM macros, in 19 minutes 20 seconds on three threads on a machine loaded by other jobs. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
-| one core, default build, `make pnr-pg_core` | 144,519 cells, 12 macros, 55,414 um2, 47.4% | 146,855 of 146,855, 0 | +73.6 ps, +54.7 ps (0, 0) | +763.8 ps, +12.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| one core, default build, `make pnr-pg_core` | 147,324 cells, 12 macros, 55,934 um2, 47.0% | 149,865 of 149,865, 0 | +111.7 ps, +52.5 ps (0, 0) | +804.4 ps, +17.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 | cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 120,064 cells, 12 macros, 54,552 um2, 46.2% | 120,494 of 120,494, 0 | +380.1 ps, +22.8 ps (0, 0) | +1,128.7 ps, +14.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 | whole default cluster (4 cores, 6 units), `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` | 814,008 cells, 48 macros, 258,507 um2, 41.7% | 818,674 of 818,674, 0 | +113.3 ps, +34.0 ps (0, 0) | +901.1 ps, +5.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
@@ -157,9 +157,9 @@ The whole default cluster was laid out on revision 46b1147, whose RTL and constr
 
 | check | result | target | make target |
 |---|---|---|---|
-| synthesized default cluster (netlist of `make synth` on revision 28b653d, 724,789 cells, run on revision bcc9b74 with the RAM macro models that answer unknown controls with unknown data and give unknown read data after a cycle without chip enable) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
-| the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 15 s | pass | `make gate-reset` |
-| equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent in 834 s on 2 threads (1,051 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
+| synthesized default cluster (netlist of `make synth` on revision 0662261, 759,911 cells, with the RAM macro models that answer unknown controls with unknown data and give unknown read data after a cycle without chip enable) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks, 72 s | pass | `make gate-smoke` |
+| the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks, 2.7 s | pass | `make gate-reset` |
+| equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent on revision 0662261 in 59 s on 3 threads (91 s with the synthesis that gives the inner stages), guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
 | equivalence of the routed netlist of the minimal cluster with its RTL, the 12 RAM macros compared at their pins | equivalent in 207 s on 2 threads, glitch and crossing checks off because of the two clocks | proved | `make pnr-equiv-pg_cluster` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`, on revision 956e0ca, whose RTL and kernel schedules are those of the release): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
@@ -187,7 +187,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | No row is waived. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. Every proof is made at a reduced size with modules cut out, and M84 at the host's initiator only. M25's proof took from 643 s to 954 s of the 1,800 s that a proof may take, depending on the load. The proofs use the project's miter flow (Yosys, SymbiYosys and ABC) and not eqy, which the requirements name, because the miter starts both copies from one free common state, while the eqy route starts them with their unreset registers at zero, as eqy would otherwise take an unknown start value of the original copy as matching any value of the mutated one. eqy proved the twelve earlier proof rows from that zero start, and the installed equivalence checker gives no verdict for these rows (`tools/README.rst`). M61 cannot come back, because its mask was taken out of the RTL after a proof from a zero start. The miter proof of that removal reaches no verdict on any scope that keeps the load-store unit. A one-off single-copy proof at 2, 4 and 6 units and the default mix, not kept in the repository, found that no select the mask cleared ever reaches a value (`doc/verification.rst`, History of the table) |
 | layout equivalence of the whole cluster | the routed netlist of the whole default cluster was not proved equal to its RTL: the equivalence check gave no answer within its budget of 3,600 s on four threads (`make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default PNR_BLOCKS=pg_cluster EQ_JOBS=4 EQ_WALL=3600`) and named no differing point. The routed core and minimal cluster are proved equal to their RTL. The fast-corner hold slack of the whole cluster is +5.2 ps, because its detailed routes took about 20 ps of the 25 ps margin |
-| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 14,951 hold buffers (9,312 inserted after the clock tree and 5,639 in the repair after global routing, 10.3% of its cells), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`). The whole default cluster carries 22,652 (15,462 after the clock tree and 7,190 after global routing) with its 25 ps margin |
+| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 11,499 hold buffers (8,801 inserted after the clock tree and 2,698 in the repair after global routing, 7.8% of its cells, revision 0662261), and the minimal cluster's 4,035 (3,564 and 471, 3.4%) (`make pnr-report`). The whole default cluster carries 22,652 (15,462 after the clock tree and 7,190 after global routing) with its 25 ps margin |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | interrupts behind chained branches | an interrupt is taken only at a bundle boundary that is not directly after a branch or its first delay slot (`doc/isa.rst`), so a loop whose taken branches sit in each other's delay slots is never interrupted, and no time limit bounds the wait. Seed 104 of `irq_precise` in `make sweep` draws such a loop and is listed in `dv/known_failures.txt`, with the other four sweep seeds whose random programs cannot give the event their test waits for |
 | RAM macro branch at larger builds | CI simulates the macro branch of the RAM wrapper at the minimal build (one core, two units), whose program TCM words are 64 bits. The program TCM of six units (192-bit words on 256-bit macros) and of eight units was simulated on the macro models once, outside the make targets, by `smoke`, `isa_mem`, `bank`, `ecc` and `ptcm_span` at one core with eight units and at four cores with six units, and all passed. No make target runs those builds |

@@ -66,6 +66,26 @@ Release 1.0 contains every feature listed above but on-line duplicated execution
 
 The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. On revision 5ba2c78 all 57 top-level runs of the maximal build and all 45 runs of the repair list (`make test-repair`, 14 at the default, 7 at the minimal, 12 at the maximal and 12 at the heterogeneous build) passed as well, in 25 and 32 minutes on two cores. A seed sweep of 1,000 runs at the four builds (`make sweep`, random programs, random faults, interrupts, debug and the load-store MAC tests) found no difference from the model, no failed assertion and no watchdog stop. Its five failures are listed seeds of `irq_precise` and `core_debug` whose random programs cannot give the event the test waits for (`doc/verification.rst`, Tests).
 
+## On-line duplicated execution
+
+The first feature after release 1.0 finds faults that appear in the field while the program runs. Copies of ALU, SHIFT and MAC-class operations run on the units that the router leaves idle, and each pair is compared one stage after the operator. The choice rule, compare, report, halt and recovery are specified in `doc/repair.rst` (On-line duplicated execution), and the registers of each core's repair block in `doc/interface.rst`:
+
+| offset in REPAIR_k | register | contents |
+|---|---|---|
+| 0x70 | DUP_CTRL | ENABLE, HALT on mismatch, both off after reset |
+| 0x74 | DUP_STATUS | sticky MISMATCH, HALTED, a bit that clears DUP_PARTICIPANTS |
+| 0x78, 0x7C | DUP_PAIRS, DUP_MISMATCHES | compared pairs and mismatching pairs |
+| 0x80 | DUP_RECORD | first mismatch: bundle address, primary unit, duplicate unit, operator, VALID |
+| 0x84, 0x88 | DUP_SUSPECT, DUP_PARTICIPANTS | operator masks in the FMAP_OP layout |
+
+| measure | result | make target |
+|---|---|---|
+| cycles added by duplication | none: every kernel fault-free and after engine repair under a mapped fault, and the random and random-fault programs at the four builds, give the same CYCLES, BUNDLES, issue cycles, register writes and AXI writes with duplication on and off, and DUP_PAIRS equal to the duplication checker's count from the rule | `make test-dup_zero_cycles-default`, `make test-dup_random-CONFIG`, `make test-dup_fault_random-CONFIG` |
+| field faults found | a stuck ALU, shifter or MAC on the primary's or the duplicate's unit, a stuck read-port mux and a stuck result or write-back path into the duplicate's unit: each reported with MISMATCH, one event, DUP_RECORD naming the bundle, both units and the operator (for example bundle 16, ALU of unit 0 copied on unit 1), DUP_SUSPECT naming the two operators, and the fault map untouched | `make test-dup_field_operator-default`, `make test-dup_field_paths-default` |
+| halt on mismatch | halt reason 1 and HALTED after exactly four further issue cycles for an ALU pair and five for a MAC pair | `make test-dup_halt_bound-default` |
+| design-review cases DD-1 to DD-5, recovery | the two-bundle loop detected within NUM_UNITS epochs, the FIR loop copied, one interrupt for a permanent fault, recovery by a new boot with the task moved, no report lost to a host clear, recovery by self-test and rebinding | `make test-dup_dd1_rotation-default` and the runs of `doc/design_review.rst` |
+| timing and layout | core and cluster synthesis and the core's layout without negative slack, the routed core proved equal to its RTL, the synthesized cluster passing the smoke and reset checks (Measured results) | `make synth-core`, `make synth`, `make pnr-pg_core`, `make pnr-equiv-pg_core`, `make gate-smoke`, `make gate-reset` |
+
 ## Layout
 
 | folder | contents |
@@ -139,10 +159,11 @@ The figures of `make synth-core` and `make synth`, the gate-level runs on the ne
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
 | one core, default build, `make pnr-pg_core` | 147,324 cells, 12 macros, 55,934 um2, 47.0% | 149,865 of 149,865, 0 | +111.7 ps, +52.5 ps (0, 0) | +804.4 ps, +17.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
-| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster` | 120,064 cells, 12 macros, 54,552 um2, 46.2% | 120,494 of 120,494, 0 | +380.1 ps, +22.8 ps (0, 0) | +1,128.7 ps, +14.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
-| whole default cluster (4 cores, 6 units), `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` | 814,008 cells, 48 macros, 258,507 um2, 41.7% | 818,674 of 818,674, 0 | +113.3 ps, +34.0 ps (0, 0) | +901.1 ps, +5.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster`, revision d49de86 | 119,754 cells, 12 macros, 54,788 um2, 46.1% | 120,507 of 120,507, 0 | +423.4 ps, +22.5 ps (0, 0) | +1,203.8 ps, +14.9 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| whole default cluster (4 cores, 6 units), `make pnr-pg_cluster PNR_CLUSTER_BUILD=default`, release revision 46b1147 | 814,008 cells, 48 macros, 258,507 um2, 41.7% | 818,674 of 818,674, 0 | +113.3 ps, +34.0 ps (0, 0) | +901.1 ps, +5.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| whole default cluster with duplicated execution, `make pnr-pg_cluster PNR_CLUSTER_BUILD=default`, revision d49de86 | 859,455 cells, 48 macros, 263,509 um2, 41.8% | 862,405 of 862,405, 0 | +128.0 ps, +0.9 ps (0, 0) | +930.1 ps, -0.7 ps (-0.7 ps) | missed by 0.7 ps of BC hold at one output port (Known issues) |
 
-The whole default cluster was laid out on revision 46b1147, whose RTL and constraints are those of the release but for the simulation models of the RAM macros (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, then `make pnr-report PNR_BLOCKS=pg_cluster PNR_CLUSTER_BUILD=default`). It took a 10 um halo around every macro, 40% core utilization and a placement density of 0.50 (`pnr/pg_cluster/default.mk`), and the hold repair margin of 25 ps that the release keeps for this block. Two earlier attempts with a 2 um halo and 45% utilization had failed, the second with congestion in global routing beside a data TCM macro. The stages below took 60 minutes 26 seconds on four threads, with a peak of 10.0 GB. Global placement was killed once by the machine's out-of-memory handler while other jobs held the memory, and the run went on from the finished pin placement with the same settings. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
+The minimal cluster's layout on revision d49de86, whose RTL is that of revision 0662261, took 17 minutes 34 seconds of layout stages on four threads and is proved equal to its RTL in 63 s (`make pnr-equiv-pg_cluster`). The whole default cluster with duplicated execution was laid out once on the same revision with the settings below: every net routed with no DRC violation, and one endpoint misses hold at the fast corner by 0.7 ps, the path from `u_axi_mgr.w_data_reg[14]` to the output port `m_axi_wdata[14]`, which already carries eight hold buffers. The out-of-memory handler stopped its router twice while other jobs held the memory, and the run went on from the last finished stage. The whole default cluster of the release was laid out on revision 46b1147, whose RTL and constraints are those of the release but for the simulation models of the RAM macros (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=4`, then `make pnr-report PNR_BLOCKS=pg_cluster PNR_CLUSTER_BUILD=default`). It took a 10 um halo around every macro, 40% core utilization and a placement density of 0.50 (`pnr/pg_cluster/default.mk`), and the hold repair margin of 25 ps that the release keeps for this block. Two earlier attempts with a 2 um halo and 45% utilization had failed, the second with congestion in global routing beside a data TCM macro. The stages below took 60 minutes 26 seconds on four threads, with a peak of 10.0 GB. Global placement was killed once by the machine's out-of-memory handler while other jobs held the memory, and the run went on from the finished pin placement with the same settings. Timing before routing is estimated from placement at the slow corner (setup) and the fast corner (hold).
 
 | stage of the whole default cluster | wall time | figures |
 |---|---|---|

@@ -6,10 +6,12 @@ FORMAL_ENGINE := u2 u3 u4 u2_bound u3_bound u4_bound u2_cover u3_cover u4_cover
 FORMAL_XBAR := beats order refused grant1 grant2 grant4 cover
 FORMAL_FIREWALL := lsu0 lsu1 repair0 repair1 host debug
 FORMAL_DEBUG := once bound_clk bound_tck
+FORMAL_DUP := $(foreach units,$(FORMAL_UNITS),choice_u$(units) exact_u$(units) issue_u$(units) fault_u$(units) \
+  miter_u$(units) cover_choice_u$(units) cover_decode_u$(units))
 FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),router$(units)_$(check))) \
   $(addprefix capability_,$(FORMAL_CAPABILITY)) $(addprefix engine_,$(FORMAL_ENGINE)) \
   $(addprefix xbar_,$(FORMAL_XBAR)) $(addprefix firewall_,$(FORMAL_FIREWALL)) \
-  $(addprefix debug_,$(FORMAL_DEBUG))
+  $(addprefix debug_,$(FORMAL_DEBUG)) $(addprefix dup_,$(FORMAL_DUP))
 FORMAL_TIMEOUT ?= 900
 # the debug crossing's covers need 80 steps and over six minutes of CPU time, so they run
 # alone, as make formal-debug_cover
@@ -19,6 +21,7 @@ FORMAL_SBY_engine := pg_engine_search.sby
 FORMAL_SBY_xbar := pg_xbar.sby
 FORMAL_SBY_firewall := pg_firewall.sby
 FORMAL_SBY_debug := pg_debug.sby
+FORMAL_SBY_dup := pg_dup_choice.sby
 
 formal_group = $(firstword $(subst _, ,$(1)))
 formal_sby = $(if $(filter router%,$(1)),dv/formal/pg_router.sby,dv/formal/$(FORMAL_SBY_$(call formal_group,$(1))))

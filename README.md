@@ -141,6 +141,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (25 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI (Known issues), the maximal build not measured | lines 97.0% (1,206 of 1,243), branches 95.9% (1,588 of 1,656). 121 of 126 cover points reached, the other 5 listed in `dv/known_failures.txt` with their reasons. The per-build figures of the run on revision 4ec3e82 were minimal 92.5% and 88.0%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6% | 90% each over the four builds, every cover point | `make coverage` |
 | mutants (80 one-line faults in 19 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 67 killed (M55 by `regs_arbitration` through the register block's round-robin assertion, the returned rows M07 and M17 by `unit-coord-1` and `lsu_mac_boot_repair1`), 13 proved equivalent from a common free start at reduced sizes or with submodules cut out (M01 on `pg_core`), none waived | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 61 runs of `make formal` passed in the same CI run | all proved | `make formal` |
+| duplicate choice (a duplicate only on an idle, healthy, capable unit beside a primary that issues on its own unit in the first issue cycle, the exact rule with its rotation, the RR packet's duplicate lanes, and the primary outputs of decode the same with duplication on and off) | 15 proofs proved unbounded at two, three and four units (12 by PDR, the three two-copy miters of `pg_decode` by k-induction at depth 6) and 6 of 6 cover runs reached, 286 s of wall time together on a loaded machine. Their assertions for simulation are written but not yet in the testbench's file list (Known issues) | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
 | crossbar, one core (no request beat lost, duplicated or misrouted, responses in order per initiator, refused bursts reach no target, grant before NUM_INIT-1 other bursts) | refused bursts proved by PDR, grant bound proved at 4, 6 and 10 initiators, beats bounded to 12 cycles and response order to 10 cycles | all proved | `make formal` |
 | firewall rights (program TCM, FMAP, KEY and defect record written only with their right, no register write from a load-store port) | proved by PDR for all six initiators at two cores | all proved | `make formal` |

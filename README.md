@@ -201,6 +201,14 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 
 | item | reason |
 |---|---|
+| whole default cluster layout with duplicated execution | the one layout of revision d49de86 (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default`) routed every net with no DRC violation, but misses BC hold by 0.7 ps at one endpoint, `u_axi_mgr.w_data_reg[14]` to `m_axi_wdata[14]`, which already carries eight hold buffers (WC setup +128.0 ps and hold +0.9 ps, BC setup +930.1 ps). The release's layout had +5.2 ps there. No second attempt was made (a larger hold repair margin in `pnr/pg_cluster/default.mk` is the next one), and the routed whole cluster was not checked for equivalence. The core and the minimal cluster meet every target on the same RTL |
+| simulation assertions of the duplicate-choice proofs | `pg_dup_choice_checker`, `pg_dup_decode_checker` and `pg_dup_decode_shadow` in `dv/formal` are written and ran in a scratch build with eleven runs, but are not yet in `dv/tb/tb.f`, so `make test` does not run them. The duplication checker `pg_dup_checker`, written separately from the same rule, runs in every top-level run |
+| duplicated execution, limits by design | a duplicate follows condition 4 of the capability rule although it writes no register, so a load-store unit that issued a load takes no duplicate of a register-writing operation in the next cycle. The predicate is not compared, so a fault on a predicate read is not found. Source 25 and IRQ_STATUS bit 7 are shared by the cores, so the host reads every core's DUP_STATUS after the event (`doc/repair.rst`) |
+| test of the clear race | `dup_dd5_clear_race` sweeps the host's clear over pair B's report and accepts, for each run, either the outcome of a clear at or before the report or that of a clear after it, checking that the outcomes change once and that B's report is never lost. It does not pin which write cycle meets the report. The duplication checker asserts the rule in the core, where a clear acts in the cycle of its write |
+| register rights from a repair port's own rights | the reference model accepts a repair port's writes to RO and unused register words with its own rights, as the rights table says, but no initiator of the cluster issues such a write, so no test exercises that branch (`regs_rights`) |
+| host reads during a task-table fetch | a host read of STATUS waited 80,027 cycles while the coordinator fetched the task table through the host window with 40,000 cycles of memory latency (`regs_rights`), because the fetch uses the host's initiator. The specification sets no bound on a host read during boot |
+| CTRL.BOOT and TASKS_ENDED | the specification does not say whether a new boot clears STATUS.TASKS_ENDED, so `dup_dd4_new_boot` waits on each core's STATE instead |
+| layout targets | the layout targets take BUILD as a path relative to the checkout, because the flow's include prefixes the current folder, and after a stage that the machine's out-of-memory handler killed a second call can find the stage's old log and skip the stage, so its log must be removed by hand |
 | CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit, while other jobs used the remaining cores. The mutant proofs, which every CI run now proves again, took 2,018 s of CPU time (M25 912 s), and `make coverage` about 62 minutes (the heterogeneous build and its runs about 24). The ten-minute and half-hour aims are missed, and no eight-core run of the release tree was timed (47 minutes 37 seconds on six cores for an earlier tree) |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
 | cover points not reached | 5 of 126 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`), with a sixth, a full crossbar route FIFO, that the crossbar unit run reaches with some random initial states only: an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |

@@ -135,11 +135,11 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| CI's top-level runs in the simulator, fresh clone of revision 73d45cd | 134 of 134 pass, no listed known failure | all | `make test` |
-| unit testbench runs, same run | 31 of 31 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 73d45cd with an empty HOME | on two cores (`taskset -c 0,1`, `nproc` 2), with other jobs on the remaining cores: 91 minutes 35 seconds, every step passing. The 13 mutant proofs, now run again in every CI run, took 2,018 s of CPU time in it, 912 s of them M25's. The later commits change documents only. The run on revision 4ec3e82, with the proofs' recorded verdicts taken over, took 71 minutes 2 seconds | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
-| line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (25 top-level runs), the heterogeneous build (6 runs, operator faults only) and 10 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI (Known issues), the maximal build not measured | lines 97.0% (1,206 of 1,243), branches 95.9% (1,588 of 1,656). 121 of 126 cover points reached, the other 5 listed in `dv/known_failures.txt` with their reasons. The per-build figures of the run on revision 4ec3e82 were minimal 92.5% and 88.0%, heterogeneous 85.2% and 82.2%, unit runs 90.7% and 83.6% | 90% each over the four builds, every cover point | `make coverage` |
-| mutants (80 one-line faults in 19 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 67 killed (M55 by `regs_arbitration` through the register block's round-robin assertion, the returned rows M07 and M17 by `unit-coord-1` and `lsu_mac_boot_repair1`), 13 proved equivalent from a common free start at reduced sizes or with submodules cut out (M01 on `pg_core`), none waived | every row killed or proved, at most two waived | `make mutants-ci` |
+| CI's top-level runs in the simulator, fresh clone of revision 51422fa | 156 of 156 pass, no listed known failure | all | `make test` |
+| unit testbench runs, same run | 34 of 34 pass | all | `make unit` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 51422fa with an empty HOME | on eight cores beside other jobs: 33 minutes 57 seconds (144 min of user CPU time). Every step passed but the cover-point check of `make coverage`, which found `c_refused_path` unreached. `dv/known_failures.txt` now lists it (Known issues), and the check passes on the same coverage data. The 21 proofs of the duplicate choice came after that revision and passed on their own in 286 s of wall time. No two-core run of this tree was timed (Known issues) | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
+| line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (31 top-level runs, duplicated execution among them), the heterogeneous build (7 runs, operator faults only) and 12 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (51 points); the default build measured outside CI before duplicated execution (Known issues), the maximal build not measured | lines 96.9% (1,242 of 1,282), branches 96.0% (1,638 of 1,706). 133 of 139 cover points reached, the other 6 listed in `dv/known_failures.txt` with their reasons. Per build: minimal 92.5% and 88.5%, heterogeneous 86.4% and 83.1%, unit runs 91.1% and 83.8% | 90% each over the four builds, every cover point | `make coverage` |
+| mutants (96 one-line faults in 20 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 79 killed, 17 proved equivalent from a common free start at reduced sizes or with submodules cut out, none waived. The 16 rows on the lines of duplicated execution (M95 to M110): 12 killed (by `unit-dup-1`, `unit-pair-1`, `lsu_mac_bundle1` and `dup_reset`), 4 proved (M101 and M105 on `pg_dup_compare`, M103 on `pg_core` with the front end, execution, self-test and load-store unit cut out, M109 on `pg_repair_regs`) | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 61 runs of `make formal` passed in the same CI run | all proved | `make formal` |
 | duplicate choice (a duplicate only on an idle, healthy, capable unit beside a primary that issues on its own unit in the first issue cycle, the exact rule with its rotation, the RR packet's duplicate lanes, and the primary outputs of decode the same with duplication on and off) | 15 proofs proved unbounded at two, three and four units (12 by PDR, the three two-copy miters of `pg_decode` by k-induction at depth 6) and 6 of 6 cover runs reached, 286 s of wall time together on a loaded machine. Their assertions for simulation are written but not yet in the testbench's file list (Known issues) | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
@@ -202,6 +202,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | item | reason |
 |---|---|
 | whole default cluster layout with duplicated execution | the one layout of revision d49de86 (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default`) routed every net with no DRC violation, but misses BC hold by 0.7 ps at one endpoint, `u_axi_mgr.w_data_reg[14]` to `m_axi_wdata[14]`, which already carries eight hold buffers (WC setup +128.0 ps and hold +0.9 ps, BC setup +930.1 ps). The release's layout had +5.2 ps there. No second attempt was made (a larger hold repair margin in `pnr/pg_cluster/default.mk` is the next one), and the routed whole cluster was not checked for equivalence. The core and the minimal cluster meet every target on the same RTL |
+| duplicated execution, figures not yet taken | `make perf` does not yet give, per kernel, the cycles with duplication on beside off or the share of ALU, SHIFT and MAC-class operations compared per pass. Duplication's zero added cycles on the kernels is checked by `dup_zero_cycles`, which compares CYCLES and BUNDLES of every core with duplication on and off, but the run prints no per-kernel table. No seed sweep with duplication on was run outside CI |
 | simulation assertions of the duplicate-choice proofs | `pg_dup_choice_checker`, `pg_dup_decode_checker` and `pg_dup_decode_shadow` in `dv/formal` are written and ran in a scratch build with eleven runs, but are not yet in `dv/tb/tb.f`, so `make test` does not run them. The duplication checker `pg_dup_checker`, written separately from the same rule, runs in every top-level run |
 | duplicated execution, limits by design | a duplicate follows condition 4 of the capability rule although it writes no register, so a load-store unit that issued a load takes no duplicate of a register-writing operation in the next cycle. The predicate is not compared, so a fault on a predicate read is not found. Source 25 and IRQ_STATUS bit 7 are shared by the cores, so the host reads every core's DUP_STATUS after the event (`doc/repair.rst`) |
 | test of the clear race | `dup_dd5_clear_race` sweeps the host's clear over pair B's report and accepts, for each run, either the outcome of a clear at or before the report or that of a clear after it, checking that the outcomes change once and that B's report is never lost. It does not pin which write cycle meets the report. The duplication checker asserts the rule in the core, where a clear acts in the cycle of its write |
@@ -209,9 +210,9 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | host reads during a task-table fetch | a host read of STATUS waited 80,027 cycles while the coordinator fetched the task table through the host window with 40,000 cycles of memory latency (`regs_rights`), because the fetch uses the host's initiator. The specification sets no bound on a host read during boot |
 | CTRL.BOOT and TASKS_ENDED | the specification does not say whether a new boot clears STATUS.TASKS_ENDED, so `dup_dd4_new_boot` waits on each core's STATE instead |
 | layout targets | the layout targets take BUILD as a path relative to the checkout, because the flow's include prefixes the current folder, and after a stage that the machine's out-of-memory handler killed a second call can find the stage's old log and skip the stage, so its log must be removed by hand |
-| CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit, while other jobs used the remaining cores. The mutant proofs, which every CI run now proves again, took 2,018 s of CPU time (M25 912 s), and `make coverage` about 62 minutes (the heterogeneous build and its runs about 24). The ten-minute and half-hour aims are missed, and no eight-core run of the release tree was timed (47 minutes 37 seconds on six cores for an earlier tree) |
+| CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit. The tree with duplicated execution adds 22 top-level runs, three unit runs, five coverage runs, 21 proofs and 16 mutant rows. Its only timed CI run took 33 minutes 57 seconds on eight cores beside other jobs (revision 51422fa, without the 21 proofs, which took 286 s of wall time on their own), and no two-core run was timed, so the two-core figure against the 90-minute aim is not known. No schedule saving has landed yet. The ten-minute aim is missed |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
-| cover points not reached | 5 of 126 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`), with a sixth, a full crossbar route FIFO, that the crossbar unit run reaches with some random initial states only: an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
+| cover points not reached | 6 of 139 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`): a duplicate pick refused for a faulty forwarding path, which `dup_fault_random` reaches at the heterogeneous build in the simulator while that build's coverage runs plant operator faults only, and five of the release, beside a full crossbar route FIFO, listed too, which the crossbar unit run reaches with some random initial states only. The five of the release are an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |

@@ -86,6 +86,15 @@ The first feature after release 1.0 finds faults that appear in the field while 
 | design-review cases DD-1 to DD-5, recovery | the two-bundle loop detected within NUM_UNITS epochs, the FIR loop copied, one interrupt for a permanent fault, recovery by a new boot with the task moved, no report lost to a host clear, recovery by self-test and rebinding | `make test-dup_dd1_rotation-default` and the runs of `doc/design_review.rst` |
 | timing and layout | core and cluster synthesis and the core's layout without negative slack, the routed core proved equal to its RTL, the synthesized cluster passing the smoke and reset checks (Measured results) | `make synth-core`, `make synth`, `make pnr-pg_core`, `make pnr-equiv-pg_core`, `make gate-smoke`, `make gate-reset` |
 
+Kernels with duplicated execution (`make perf`, `build/perf/duplication.md`, on revision 647e8f8 with the perf target of the next commit): cycles with duplication off and on, fault-free and under the worst single operator fault after engine repair, and the compared pairs (DUP_PAIRS) against the ALU, SHIFT and MAC-class operations that the image issues, counted by walking the program with its loops. No case adds a cycle or mismatches.
+
+| kernel | fault-free cycles, off / on | worst fault after engine repair, off / on | ALU, SHIFT and MAC operations issued | compared pairs, fault-free (share) | compared pairs under single operator faults (share) | loop-body operations duplicated at least once, fault-free |
+|---|---|---|---|---|---|---|
+| FIR, 16 taps | 281 / 281 | 281 / 281 (no fault adds a cycle) | 1,123 | 351 (31.3%) | 123 to 350 (11.0% to 31.2%) | 80 of 280 |
+| FIR, 32 taps | 561 / 561 | 561 / 561 (no fault adds a cycle) | 2,147 | 593 (27.6%) | 139 to 622 (6.5% to 29.0%) | 34 of 134 |
+| FFT | 149 / 149 | 149 / 149 (no fault adds a cycle) | 449 | 120 (26.7%) | 86 to 120 (19.2% to 26.7%) | 6 of 28 |
+| 2-D DCT | 760 / 760 | 822 / 822 (MAC of units 0 to 3) | 3,021 | 207 (6.9%) | 71 to 208 (2.4% to 6.9%) | 12 of 188 |
+
 ## Layout
 
 | folder | contents |
@@ -202,7 +211,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | item | reason |
 |---|---|
 | whole default cluster layout with duplicated execution | the one layout of revision d49de86 (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default`) routed every net with no DRC violation, but misses BC hold by 0.7 ps at one endpoint, `u_axi_mgr.w_data_reg[14]` to `m_axi_wdata[14]`, which already carries eight hold buffers (WC setup +128.0 ps and hold +0.9 ps, BC setup +930.1 ps). The release's layout had +5.2 ps there. No second attempt was made (a larger hold repair margin in `pnr/pg_cluster/default.mk` is the next one), and the routed whole cluster was not checked for equivalence. The core and the minimal cluster meet every target on the same RTL |
-| duplicated execution, figures not yet taken | `make perf` does not yet give, per kernel, the cycles with duplication on beside off or the share of ALU, SHIFT and MAC-class operations compared per pass. Duplication's zero added cycles on the kernels is checked by `dup_zero_cycles`, which compares CYCLES and BUNDLES of every core with duplication on and off, but the run prints no per-kernel table. No seed sweep with duplication on was run outside CI |
+| duplicated execution, figures not yet taken | no seed sweep with duplication on was run outside CI. The kernels run within one or two epochs, so the share of operations compared in `make perf` reflects the rotation at that point of the boot, and the DCT, whose loop bodies are nearly full, compares 6.9% fault-free and no loop-body operation under a MAC fault on units 0 to 2 |
 | simulation assertions of the duplicate-choice proofs | `pg_dup_choice_checker`, `pg_dup_decode_checker` and `pg_dup_decode_shadow` in `dv/formal` are written and ran in a scratch build with eleven runs, but are not yet in `dv/tb/tb.f`, so `make test` does not run them. The duplication checker `pg_dup_checker`, written separately from the same rule, runs in every top-level run |
 | duplicated execution, limits by design | a duplicate follows condition 4 of the capability rule although it writes no register, so a load-store unit that issued a load takes no duplicate of a register-writing operation in the next cycle. The predicate is not compared, so a fault on a predicate read is not found. Source 25 and IRQ_STATUS bit 7 are shared by the cores, so the host reads every core's DUP_STATUS after the event (`doc/repair.rst`) |
 | test of the clear race | `dup_dd5_clear_race` sweeps the host's clear over pair B's report and accepts, for each run, either the outcome of a clear at or before the report or that of a clear after it, checking that the outcomes change once and that B's report is never lost. It does not pin which write cycle meets the report. The duplication checker asserts the rule in the core, where a clear acts in the cycle of its write |

@@ -86,7 +86,7 @@ The first feature after release 1.0 finds faults that appear in the field while 
 | design-review cases DD-1 to DD-5, recovery | the two-bundle loop detected within NUM_UNITS epochs, the FIR loop copied, one interrupt for a permanent fault, recovery by a new boot with the task moved, no report lost to a host clear, recovery by self-test and rebinding | `make test-dup_dd1_rotation-default` and the runs of `doc/design_review.rst` |
 | timing and layout | core and cluster synthesis and the core's layout without negative slack, the routed core proved equal to its RTL, the synthesized cluster passing the smoke and reset checks (Measured results) | `make synth-core`, `make synth`, `make pnr-pg_core`, `make pnr-equiv-pg_core`, `make gate-smoke`, `make gate-reset` |
 
-Kernels with duplicated execution (`make perf`, `build/perf/duplication.md`, on revision 647e8f8 with the perf target of the next commit): cycles with duplication off and on, fault-free and under the worst single operator fault after engine repair, and the compared pairs (DUP_PAIRS) against the ALU, SHIFT and MAC-class operations that the image issues, counted by walking the program with its loops. No case adds a cycle or mismatches.
+Kernels with duplicated execution (`make perf`, `build/perf/duplication.md`, measured on revision 938b383, whose RTL is today's, with this perf target): cycles with duplication off and on, fault-free and under the worst single operator fault after engine repair, and the compared pairs (DUP_PAIRS) against the ALU, SHIFT and MAC-class operations that the image issues, counted by walking the program with its loops. No case adds a cycle or mismatches.
 
 | kernel | fault-free cycles, off / on | worst fault after engine repair, off / on | ALU, SHIFT and MAC operations issued | compared pairs, fault-free (share) | compared pairs under single operator faults (share) | loop-body operations duplicated at least once, fault-free |
 |---|---|---|---|---|---|---|
@@ -219,7 +219,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | host reads during a task-table fetch | a host read of STATUS waited 80,027 cycles while the coordinator fetched the task table through the host window with 40,000 cycles of memory latency (`regs_rights`), because the fetch uses the host's initiator. The specification sets no bound on a host read during boot |
 | CTRL.BOOT and TASKS_ENDED | the specification does not say whether a new boot clears STATUS.TASKS_ENDED, so `dup_dd4_new_boot` waits on each core's STATE instead |
 | layout targets | the layout targets take BUILD as a path relative to the checkout, because the flow's include prefixes the current folder, and after a stage that the machine's out-of-memory handler killed a second call can find the stage's old log and skip the stage, so its log must be removed by hand |
-| CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit. The tree with duplicated execution adds 22 top-level runs, three unit runs, five coverage runs, 21 proofs and 16 mutant rows. Its only timed CI run took 33 minutes 57 seconds on eight cores beside other jobs (revision 51422fa, without the 21 proofs, which took 286 s of wall time on their own), and no two-core run was timed, so the two-core figure against the 90-minute aim is not known. No schedule saving has landed yet. The ten-minute aim is missed |
+| CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit. The tree with duplicated execution adds 22 top-level runs, three unit runs, five coverage runs, 21 proofs and 16 mutant rows. Its only timed CI run took 33 minutes 57 seconds on eight cores beside other jobs (revision 51422fa, without the 21 proofs, which took 286 s of wall time on their own), and no two-core run was timed. A model of make's two-slot schedule built from measured part times, scaled by the ratio that it missed the last landing by, estimates about 89 minutes for this tree, at the 90-minute aim. A coverage change that compiles only each build's own tests, measured to give the same coverage points, brings that estimate to 66 to 68 minutes, and has not landed. The ten-minute aim is missed |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
 | cover points not reached | 6 of 139 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`): a duplicate pick refused for a faulty forwarding path, which `dup_fault_random` reaches at the heterogeneous build in the simulator while that build's coverage runs plant operator faults only, and five of the release, beside a full crossbar route FIFO, listed too, which the crossbar unit run reaches with some random initial states only. The five of the release are an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (not analysed whether any program reaches it) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |

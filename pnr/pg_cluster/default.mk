@@ -11,7 +11,7 @@ export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
 
-# the detailed routes of the whole cluster took about 20 ps of hold slack at
-# the fast corner, twice what they take in the core, so hold is repaired with
-# 25 ps to spare here.
-export HOLD_SLACK_MARGIN = 25
+# the detailed routes of the whole cluster took up to 26 ps of hold slack at
+# the fast corner (on the AXI4 write data ports), more than twice what they
+# take in the core, so hold is repaired with 35 ps to spare here.
+export HOLD_SLACK_MARGIN = 35

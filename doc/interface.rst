@@ -71,7 +71,7 @@ Every initiator (a core's load-store unit, a core's repair port, the host window
    * - ``0x1000_0000 + k * 0x10_0000``, 64 KB
      - data TCM of core *k*
    * - ``0x1800_0000 + t * 0x10_0000``, 64 KB
-     - data TCM of the core that runs task *t*, through the remap table
+     - data TCM of the core that runs task *t*, through the remap table, for *t* below NUM_TASKS. Other task windows answer DECERR
    * - ``0x2000_0000 + k * 0x10_0000``, ``PTCM_DEPTH * 32`` bytes
      - program TCM of core *k*, bundle *b* at offset ``32*b``
    * - ``0x2008_0000 + k * 0x10_0000``, ``PTCM_DEPTH * 4`` bytes
@@ -94,7 +94,7 @@ Host interface
 
 The AXI4-Lite port reaches the register block at offsets ``0x0000`` .. ``0xFFFF`` and a window into the cluster map at ``0x0001_0000`` .. ``0x0001_FFFF``. A window access goes to cluster address ``WIN_BASE + offset`` as a 32-bit access with the same strobes, and it waits for the target's answer. Any other address answers DECERR. A window access that the target refuses answers SLVERR or DECERR as the target does. ``awprot`` and ``arprot`` are ignored.
 
-The port handles one read and one write at a time, and a write whose address and data arrive in different cycles is accepted. A register write takes only the bytes whose strobes are set. When a read and a write are accepted in the same cycle, the write takes effect first.
+The port accepts one read and one write at a time, and a write whose address and data arrive in different cycles is accepted. It carries out one access at a time, so a register read or write waits while a window access of the other direction waits for its target. A register write takes only the bytes whose strobes are set. When a read and a write are accepted in the same cycle, the write takes effect first.
 
 AXI4 manager
 ------------
@@ -197,7 +197,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - FW_INFO
      - RO, [31] W1C
      - 0
-     - [4:0] initiator of the last refused write, numbered as the AXI IDs, [15:8] refusals (saturates at 255), [31] VALID. Clearing VALID also clears the count
+     - [4:0] initiator of the last refused write, numbered as the AXI IDs, [15:8] refusals (saturates at 255), [31] VALID. Clearing VALID also clears the count. A refusal in the cycle of the clear leaves VALID set and the count at the number of refusals of that cycle
    * - 0x040 + 4*k
      - UNIT_OPS_k
      - RO
@@ -262,7 +262,7 @@ Per-core registers, at ``0x400 + 64*k``:
    * - 0x04
      - STATE
      - RO
-     - 0
+     - 0x20
      - [3:0] state code, [4] running, [5] halted
    * - 0x08
      - ENTRY
@@ -335,9 +335,9 @@ Per-core registers, at ``0x400 + 64*k``:
      - 0
      - [0] uncorrectable seen, [1] bus error seen
 
-State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception.
+State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. After reset every core is halted in state startup, so the host may write its program TCM and fault map and start it.
 
-START is accepted only while the core is halted (STATE bit 5) and is ignored otherwise. It starts the core at ENTRY with no branch pending and the interrupt mask clear, and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not between the issue cycles of a split bundle (:doc:`pipeline`), also inside delay slots. The bundles already issued complete, and the core then reports halted in state halted. The debug module's RESUME continues such a core where it stopped (Debug port below).
+START is accepted only while the core is halted (STATE bit 5) and its REPAIR_STATUS.BUSY is clear, and is ignored otherwise. It starts the core at ENTRY with no branch pending and the interrupt mask clear, and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not between the issue cycles of a split bundle (:doc:`pipeline`), also inside delay slots. The bundles already issued complete, and the core then reports halted in state halted. The debug module's RESUME continues such a core where it stopped (Debug port below).
 
 Transfer controller registers, at ``0x800 + 32*k``:
 
@@ -600,11 +600,11 @@ A header with more tasks than NUM_CORES, REMAP entries of the tasks that name on
 Boot sequence
 -------------
 
-Boot starts in the first cycle after reset release when ``boot_auto`` is high, or when the host sets CTRL.BOOT or CTRL.FETCH. STATUS.BUSY is set and DONE and ERROR are cleared. With ``boot_auto`` or FETCH the coordinator first reads the header and the entries from BOOT_TABLE into NUM_TASKS and the task registers. Task *t* starts on core REMAP_t (identity after reset).
+Boot starts in the first cycle after reset release when ``boot_auto`` is high, or when the host sets CTRL.BOOT or CTRL.FETCH. STATUS.BUSY is set and DONE, ERROR and TASKS_ENDED are cleared. With ``boot_auto`` or FETCH the coordinator first reads the header and the entries from BOOT_TABLE into NUM_TASKS and the task registers. Task *t* starts on core REMAP_t (identity after reset).
 
 The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle. A chain that the host started and that still runs when boot starts keeps its core's repair port, and responses return in order per initiator, so that core's guard and image loads wait behind the chain. A chain that outlasts BARRIER_LIMIT therefore gets its core stopped at the barrier and set self-repair failed, and the chain is aborted. Software should let its chains end before it sets CTRL.BOOT or CTRL.FETCH.
 
-Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. The boot that ends at once on a bad task table is described under Task table above.
+Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. A boot that assigns no task raises neither bit 2 nor source 18. The boot that ends at once on a bad task table is described under Task table above.
 
 Interrupts
 ----------
@@ -744,7 +744,7 @@ STATUS is BUSY while a command runs, while ``rst_n`` is asserted and while the c
    * - 4
      - STATUS
      - [18:16] core
-     - at once. [9:0] PC, [19:16] STATE code, [20] running, [21] halted, [23:22] halt reason (0 other, 1 halt request, 2 step, 3 breakpoint), [25:24] breakpoint that hit
+     - at once. [9:0] PC, [19:16] STATE code, [20] running, [21] halted, [23:22] halt reason (0 other, 1 halt request, 2 step, 3 breakpoint), [25:24] breakpoint that hit. A HALT operation gives halt reason 0, also when it is the stepped bundle and when a halt request reaches the core while it drains after the HALT. A halt request that is pending when the HALT bundle waits at its boundary stops the core before that bundle, with halt reason 1
    * - 5
      - REG_READ
      - [18:16] core, [10:8] space, [5:0] index

@@ -101,7 +101,7 @@ All interlocks are decided in ID. A bundle that waits there holds IF1 to ID and 
      - the bundle waits until
    * - an operand is produced by a MUL or ACCRD one issue cycle earlier, or by a load one or two issue cycles earlier
      - the forwarding table above can deliver it
-   * - a load-store unit that issued a load in the previous issue cycle would receive an operation that writes a general register, other than a load (multi-cycle operation rule)
+   * - a load-store unit that issued a load in the previous issue cycle has in its own slot an operation that writes a general register other than by a load and that the unit has the static capability for (multi-cycle operation rule). An operation without that capability is left to the router
      - one cycle has passed
    * - a control operation's predicate has an older write that is not done
      - the predicate file holds it
@@ -150,9 +150,9 @@ CYCLES is therefore the later of *h + 1* and *l + 5*, plus the hold cycles. A pr
 Control operations
 ------------------
 
-Control operations are resolved in ID. JR and LOOPR read ``ra`` through a dedicated control read port of the register file, once every older write of ``ra`` is done. A branch takes effect by redirecting IF1 in the next cycle, so the two bundles already in IF2 and IF1 are its delay slots and no cycle is lost. Loop ends are detected in IF1 against the loop registers, so a loop-back costs no cycle either.
+Control operations are resolved in ID. JR and LOOPR read ``ra`` through a dedicated control read port of the register file, once every older write of ``ra`` is done. A branch takes effect by redirecting IF1 in the next cycle, so the two bundles already in IF2 and IF1 are its delay slots and no cycle is lost. Loop ends are detected in IF1 against the loop registers, so a loop-back costs no cycle either, except in the cases after a loop set-up below.
 
-IF1 applies the loop registers to the two bundles behind a loop set-up before the set-up issues. When a set-up replaces an active level within two bundles of that level's end, the bundle in IF2 no longer follows the loop rules and is fetched again, which costs two cycles.
+IF1 finds the next address after a loop set-up, and after the bundle that follows the set-up in execution order, from the loop registers as they were before the set-up issues. Where the loop registers that the set-up writes give one of these two bundles another next address by the rules of :doc:`isa`, the bundle in IF2 is discarded in the cycle in which that bundle issues, and the bundle at the right address is fetched in the next cycle, so it issues two cycles later. This happens, for example, when the set-up replaces a level that ends at the set-up or at the bundle after it and would loop back there, and when a set-up in the second delay slot of a branch starts or replaces a level, with a count above 1, that ends at the branch target. In the last case the first loop-back of the level costs the two cycles.
 
 CALL's link write goes down unit 0 as a register write: it passes through unit 0's RR, EX1 and EX2 like an ALU result, written in EX2 without passing through any operator, and it reaches later bundles on unit 0's forwarding paths. For the router unit 0 counts as busy under CALL, JR and LOOPR, and as idle under BR, LOOP, RETI and HALT.
 

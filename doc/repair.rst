@@ -140,12 +140,12 @@ For each bundle, the engine applies the rebinding algorithm of the paper (sectio
 
 The graph has a node for every unit whose slot holds an operation other than a control operation, or a NOP. Slot 0 under a control operation is never a node, so the engine never frees it. There is an edge from *u* to *v* (*u* and *v* different) when the operation on *u* is not a NOP, meets conditions 1 to 4 of the capability rule on *v*, and is not a store while *v* holds a store. The engine never exchanges two stores. The sinks are *s* itself and the NOP nodes. The search expands the nodes of each level in ascending unit order and the edges of a node in ascending target order, reaches each node other than *s* at most once, and stops at the first sink it reaches. A path that ends at a NOP node moves the NOP to *s*. A path that returns to *s* rotates the operations on it.
 
-The forwarding check uses the previous bundles as already rewritten (two, and three for loads). The engine assumes they executed in address order immediately before the bundle, with the interlock waits of :doc:`pipeline` that a fault-free core would insert between them, and derives from that the issue distance, the candidates and the path of each operand. The wait before the bundle itself is found from its operands, its control operation and the multi-cycle rule as the bundle was read, against the previous bundles as rewritten, and it does not change when the search moves operations. Condition 4 refers to a load on *v* in the previous bundle as rewritten, and applies only when the bundle issues in the cycle right after it. The hardware stays correct whatever the engine decides, because the router checks every bundle again.
+The forwarding check uses the previous bundles as already rewritten (two, and three for loads). The engine assumes they executed in address order immediately before the bundle, with the interlock waits of :doc:`pipeline` that a fault-free core would insert between them, and derives from that the issue distance, the candidates and the path of each operand. The wait before the bundle itself is found from its operands, its control operation and the multi-cycle rule as the bundle was read, against the previous bundles as rewritten, and it does not change when the search moves operations. Condition 4 refers to a load on *v* in the previous bundle as rewritten, and applies only when the bundle issues in the cycle right after it. When a bundle that is illegal for the target core is among the previous bundles, the engine's choice for the three bundles after it is free within the rules that every output bundle keeps (a permutation of its input, with every operation on a unit that can run it). The hardware stays correct whatever the engine decides, because the router checks every bundle again.
 
 Basic-block entries
 ~~~~~~~~~~~~~~~~~~~
 
-The engine does not find basic blocks, so at a branch target or a loop body the bundles before it in address order may not be the ones executed before it. The program convention covers the operands: the first two bundles of a block read no register that the three bundles executed before the block write, so they need no forwarding path from outside the block, whatever came before. The convention does not cover the multi-cycle rule at the first bundle of a block, nor a load in the last bundle before a block whose result the third bundle of the block reads on the write-back path. For a loop body, which the engine recognises as the bundle three after a LOOP or LOOPR, it takes the conservative case in both. At the first bundle of the body, both load-store units count as having issued a load in the previous cycle, so no operation that writes a general register other than by a load is moved onto them. At the third bundle of the body, any register operand may be the result of a load that the loop end issued three cycles before on either load-store unit, so every operand read there also needs the write-back paths of both load-store units into that operand of the unit, whether the operation stays or moves. At a branch target the engine takes the bundles before it in address order, and the router may then add a wait counted in FALLBACK_UNMARKED.
+The engine does not find basic blocks, so at a branch target or a loop body the bundles before it in address order may not be the ones executed before it. The program convention covers the operands: the first two bundles of a block read no register that the three bundles executed before the block write, so they need no forwarding path from outside the block, whatever came before. The convention does not cover the multi-cycle rule at the first bundle of a block, nor a load in the last bundle before a block whose result the third bundle of the block reads on the write-back path. For a loop body, which the engine recognises as the bundle three after a LOOP or LOOPR, it takes the conservative case in both. A LOOP or LOOPR in a bundle that is illegal for the target core starts no loop body for the engine. At the first bundle of the body, both load-store units count as having issued a load in the previous cycle, so no operation that writes a general register other than by a load is moved onto them. At the third bundle of the body, any register operand may be the result of a load that the loop end issued three cycles before on either load-store unit, so every operand read there also needs the write-back paths of both load-store units into that operand of the unit, whether the operation stays or moves. At a branch target the engine takes the bundles before it in address order, and the router may then add a wait counted in FALLBACK_UNMARKED.
 
 Every output bundle is a permutation of its input, with every operation present once on a unit that can execute it. The engine is skipped during boot when the target core's fault map is empty. A 1024-bundle image must take under 16,000 cycles at the default build. The cycles of the last run are reported in ENGINE_CYCLES and the marked bundles in ENGINE_MARKED.
 
@@ -370,7 +370,7 @@ Global phase
 The master's transfer controller and engine do the work, and other cores stay halted.
 
 1. Foreign repair, for each task whose core's guard declined, in task order. If a class that the task requires is not healthy on that core, the core is set self-repair failed and the task goes to step 2. Otherwise the master loads the task's images into that core and rebinds its program with that core's fault map, and the core becomes self-repair done.
-2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. A core that was stopped at the barrier or lost the master role is neither a spare nor a swap partner, and when such a core is the failed one, its task goes to a spare only. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
+2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. A core that was stopped at the barrier or lost the master role is neither a spare nor a swap partner, and when such a core is the failed one, its task goes to a spare only. A step in which a revoked master was already the spare or the swap partner is finished with it in that role by the next master. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 

@@ -217,7 +217,6 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | test of the clear race | `dup_dd5_clear_race` sweeps the host's clear over pair B's report and accepts, for each run, either the outcome of a clear at or before the report or that of a clear after it, checking that the outcomes change once and that B's report is never lost. It does not pin which write cycle meets the report. The duplication checker asserts the rule in the core, where a clear acts in the cycle of its write |
 | register rights from a repair port's own rights | the reference model accepts a repair port's writes to RO and unused register words with its own rights, as the rights table says, but no initiator of the cluster issues such a write, so no test exercises that branch (`regs_rights`) |
 | host reads during a task-table fetch | a host read of STATUS waited 80,027 cycles while the coordinator fetched the task table through the host window with 40,000 cycles of memory latency (`regs_rights`), because the fetch uses the host's initiator. The specification sets no bound on a host read during boot |
-| CTRL.BOOT and TASKS_ENDED | the specification does not say whether a new boot clears STATUS.TASKS_ENDED, so `dup_dd4_new_boot` waits on each core's STATE instead |
 | layout targets | the layout targets take BUILD as a path relative to the checkout, because the flow's include prefixes the current folder, and after a stage that the machine's out-of-memory handler killed a second call can find the stage's old log and skip the stage, so its log must be removed by hand |
 | CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit. The tree with duplicated execution adds 22 top-level runs, three unit runs, five coverage runs, 21 proofs and 16 mutant rows. Its only timed CI run took 33 minutes 57 seconds on eight cores beside other jobs (revision 51422fa, without the 21 proofs, which took 286 s of wall time on their own), and no two-core run was timed. A model of make's two-slot schedule built from measured part times, scaled by the ratio that it missed the last landing by, estimates about 89 minutes for this tree, at the 90-minute aim. A coverage change that compiles only each build's own tests, measured to give the same coverage points, brings that estimate to 66 to 68 minutes, and has not landed. The ten-minute aim is missed |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |

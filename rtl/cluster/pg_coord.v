@@ -164,7 +164,8 @@ module pg_coord #(
 
   reg     [           NUM_CORES-1:0] assigned_reg;
   reg     [    NUM_CORES*TASK_W-1:0] task_of_core_reg;
-  reg     [           NUM_CORES-1:0] released_mask_reg;
+  reg     [    NUM_CORES*TASK_W-1:0] core_task_reg;
+  reg     [           NUM_CORES-1:0] task_released_reg;
   reg     [           NUM_CORES-1:0] tasks_ended_reg;
   reg     [           NUM_CORES-1:0] unassigned_reg;
   reg     [NUM_CORES*PROGRESS_W-1:0] progress_reg;
@@ -182,6 +183,8 @@ module pg_coord #(
   reg     [    NUM_CORES*TASK_W-1:0] task_of_core_next;
   reg     [    NUM_CORES*TASK_W-1:0] core_of_task;
   reg     [           NUM_CORES-1:0] task_hosted;
+  reg     [           NUM_CORES-1:0] task_released_next;
+  reg     [    NUM_CORES*TASK_W-1:0] core_task_next;
   reg     [                     3:0] spares_count;
 
   wire    [               8*256-1:0] task_table;
@@ -521,6 +524,16 @@ module pg_coord #(
     for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin
       spares_count = spares_count + {3'd0, core_diag[core_index] && !assigned_next[core_index]};
     end
+
+    task_released_next = {NUM_CORES{1'b0}};
+    for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin
+      for (task_index = 0; task_index < NUM_CORES; task_index = task_index + 1) begin
+        if (assigned_next[core_index] &&
+            (task_of_core_next[TASK_W*core_index+:TASK_W] == task_index[TASK_W-1:0])) begin
+          task_released_next[task_index] = 1'b1;
+        end
+      end
+    end
   end
 
   assign task_valid = task_hosted & ~unassigned_reg;
@@ -529,13 +542,13 @@ module pg_coord #(
     if (!rst_n) begin
       assigned_reg      <= {NUM_CORES{1'b0}};
       task_of_core_reg  <= {(NUM_CORES * TASK_W) {1'b0}};
-      released_mask_reg <= {NUM_CORES{1'b0}};
+      task_released_reg <= {NUM_CORES{1'b0}};
       tasks_ended_reg   <= {NUM_CORES{1'b0}};
       unassigned_reg    <= {NUM_CORES{1'b0}};
       progress_reg      <= {NUM_CORES{`PG_PROGRESS_NONE}};
     end else if (boot_begin) begin
       assigned_reg      <= {NUM_CORES{1'b0}};
-      released_mask_reg <= {NUM_CORES{1'b0}};
+      task_released_reg <= {NUM_CORES{1'b0}};
       tasks_ended_reg   <= {NUM_CORES{1'b0}};
       unassigned_reg    <= {NUM_CORES{1'b0}};
       progress_reg      <= {NUM_CORES{`PG_PROGRESS_NONE}};
@@ -543,7 +556,7 @@ module pg_coord #(
       assigned_reg     <= assigned_next;
       task_of_core_reg <= task_of_core_next;
       if (release_now) begin
-        released_mask_reg <= assigned_next;
+        task_released_reg <= task_released_next;
       end
       tasks_ended_reg <= tasks_ended_reg | task_halted;
       unassigned_reg  <= unassigned_reg | task_unassign;
@@ -565,8 +578,8 @@ module pg_coord #(
   assign xfer_abort = stop_abort_reg | global_revoke;
 
   // boot status and events
-  assign all_ended = (released_mask_reg != {NUM_CORES{1'b0}}) &&
-      ((tasks_ended_reg & released_mask_reg) == released_mask_reg);
+  assign all_ended = (task_released_reg != {NUM_CORES{1'b0}}) &&
+      ((tasks_ended_reg & task_released_reg) == task_released_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -617,6 +630,27 @@ module pg_coord #(
         failed_reg      <= 1'b1;
         event_error_reg <= 1'b1;
       end
+    end
+  end
+
+  // task index of each core from the remap table, the lowest task when several name it
+  always @(*) begin
+    core_task_next = {(NUM_CORES * TASK_W) {1'b0}};
+    for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin
+      for (task_index = NUM_CORES - 1; task_index >= 0; task_index = task_index - 1) begin
+        if ((task_index < num_tasks) &&
+            (remap_core[TASK_W*task_index+:TASK_W] == core_index[TASK_W-1:0])) begin
+          core_task_next[TASK_W*core_index+:TASK_W] = task_index[TASK_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_task_reg <= {(NUM_CORES * TASK_W) {1'b0}};
+    end else begin
+      core_task_reg <= core_task_next;
     end
   end
 
@@ -711,7 +745,7 @@ module pg_coord #(
       assign core_diag[gk] = defect_flags[4*gk];
       assign repair_status[4*gk+:4] = status;
       assign entry_value[`PG_PC_W*gk+:`PG_PC_W] = core_entry[`PG_PC_W*gk+:`PG_PC_W];
-      assign core_task_id[TASK_W*gk+:TASK_W] = task_id;
+      assign core_task_id[TASK_W*gk+:TASK_W] = core_task_reg[TASK_W*gk+:TASK_W];
 
       // the master's transfer controller and engine serve the global phase
       assign use_global[gk] = master_valid && (master == gk) && (global_reg == G_GLOBAL);
@@ -756,6 +790,7 @@ module pg_coord #(
   ) u_global (
       .clk              (clk),
       .rst_n            (rst_n),
+      .boot_begin       (boot_begin),
       .start            (global_start),
       .rebind_enable    (repair_cfg[1]),
       .watchdog_limit   (watchdog_limit),

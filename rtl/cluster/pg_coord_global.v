@@ -6,6 +6,7 @@ module pg_coord_global #(
     input wire clk,
     input wire rst_n,
 
+    input wire        boot_begin,
     input wire        start,
     input wire        rebind_enable,
     input wire [31:0] watchdog_limit,
@@ -447,13 +448,17 @@ module pg_coord_global #(
       engine_start_reg <= 1'b0;
       done_reg         <= (state_reg == S_FINISH);
 
-      if (start) begin
-        item_reg         <= {IDX_W{1'b0}};
-        pass_reg         <= 1'b0;
-        no_master_reg    <= 1'b0;
+      // no master from boot start to this boot's election
+      if (boot_begin) begin
         master_valid_reg <= 1'b0;
-        elections_reg    <= 4'd0;
-        deposed_reg      <= {NUM_CORES{1'b0}};
+      end
+
+      if (start) begin
+        item_reg      <= {IDX_W{1'b0}};
+        pass_reg      <= 1'b0;
+        no_master_reg <= 1'b0;
+        elections_reg <= 4'd0;
+        deposed_reg   <= {NUM_CORES{1'b0}};
       end
 
       // the next master repeats the interrupted item with the same hosts, so a half-moved swap is redone

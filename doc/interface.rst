@@ -177,7 +177,7 @@ Offsets are from the register block base (``0x3000_0000`` in the cluster map, ``
      - COORD
      - RO
      - 0
-     - [2:0] MASTER core, [3] MASTER_VALID, [6:4] PHASE (0 idle, 1 local, 2 barrier and election, 3 global, 4 released), [11:8] SPARES (cores with DIAG_DONE and no task at release), [15:12] ELECTIONS (saturates at 15)
+     - [2:0] MASTER core, [3] MASTER_VALID, [6:4] PHASE (0 idle, 1 local, 2 barrier and election, 3 global, 4 released), [11:8] SPARES (cores with DIAG_DONE and no task at release), [15:12] ELECTIONS (saturates at 15). MASTER_VALID is cleared when a boot starts and set by that boot's election. MASTER keeps the core last elected. ELECTIONS keeps the previous boot's count until the barrier of a boot ends, and then counts that boot's elections
    * - 0x030
      - BARRIER_LIMIT
      - RW

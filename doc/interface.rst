@@ -540,7 +540,7 @@ The region firewall checks every crossbar request before arbitration, and the sa
    * - external memory
      - every initiator
 
-A core's load-store port writes nothing in the register block. Writes to RO registers and unused offsets of the block are accepted from every other initiator, and they have no effect. Core *k*'s repair port carries the transfer controller, the self-test unit and the engine of core *k*, and each request is checked with the rights of the unit that issued it and of whatever started that unit's run. The requests of a transfer chain started through XFER_k CTRL and of a rebinding started through REPAIR_CTRL have the host's rights and lose the port's own rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The other units of the port keep their own rights while such a run lasts, so a self-test or engine request never gains the host's rights from a chain that runs beside it. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
+A core's load-store port writes nothing in the register block. Writes to RO registers and unused offsets of the block are accepted from every other initiator, and they have no effect. Core *k*'s repair port carries the transfer controller, the self-test unit and the engine of core *k*, and each request is checked with the rights of the unit that issued it and of whatever started that unit's run. The requests of a transfer chain started through XFER_k CTRL, and those of a rebinding started through REPAIR_CTRL until a boot starts, have the host's rights and lose the port's own rights, and a self-test started through REPAIR_CTRL has the rights of the local phase. The other units of the port keep their own rights while such a run lasts, so a self-test or engine request never gains the host's rights from a chain that runs beside it. The coordinator grants privilege to a repair port for its own program TCM after the guard passes and the key sequence has been written (:doc:`repair`). Every privilege ends at release.
 
 A write burst is checked once, on its first beat, and is refused as a whole when any of its beats would be refused. A burst into a data TCM is checked against the defect record when any beat reaches offset 0xFF00. A single-beat write into the register block is refused when any word with a set strobe is refused. A register write burst of more than one beat is accepted only inside the fault-map words of one existing core (offsets 0x00 to 0x2F of its REPAIR_k block, which the FMAP rule then governs), and refused anywhere else.
 
@@ -602,7 +602,7 @@ Boot sequence
 
 Boot starts in the first cycle after reset release when ``boot_auto`` is high, or when the host sets CTRL.BOOT or CTRL.FETCH. STATUS.BUSY is set and DONE, ERROR and TASKS_ENDED are cleared. With ``boot_auto`` or FETCH the coordinator first reads the header and the entries from BOOT_TABLE into NUM_TASKS and the task registers. Task *t* starts on core REMAP_t (identity after reset).
 
-The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle. A chain that the host started and that still runs when boot starts keeps its core's repair port, and responses return in order per initiator, so that core's guard and image loads wait behind the chain. A chain that outlasts BARRIER_LIMIT therefore gets its core stopped at the barrier and set self-repair failed, and the chain is aborted. Software should let its chains end before it sets CTRL.BOOT or CTRL.FETCH.
+The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle. A chain that the host started and that still runs when boot starts keeps its core's repair port, and responses return in order per initiator, so that core's guard and image loads wait behind the chain. A chain that outlasts BARRIER_LIMIT therefore gets its core stopped at the barrier and set self-repair failed, and the chain is aborted. A self-test or rebinding that the host started through REPAIR_CTRL and that still runs when boot starts keeps its core's self-test unit or engine, and that core's local phase starts only when the run has ended. While boot runs, such a run has no more than the rights of its core's local phase, so a write of a rebinding to the program TCM or its marks is refused and ends the rebinding with REBIND_ERROR. A run that outlasts BARRIER_LIMIT gets its core stopped at the barrier and set self-repair failed as a chain does, but it is not aborted. Software should let its chains and REPAIR_CTRL runs end before it sets CTRL.BOOT or CTRL.FETCH.
 
 Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. A boot that assigns no task raises neither bit 2 nor source 18. The boot that ends at once on a bad task table is described under Task table above.
 

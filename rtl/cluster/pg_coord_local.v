@@ -157,6 +157,7 @@ module pg_coord_local #(
   wire                   guard_pass;
   wire                   is_reported;
   wire                   in_local;
+  wire                   local_begin;
   wire                   host_selftest;
   wire                   host_rebind;
   wire                   unused_bits;
@@ -167,7 +168,8 @@ module pg_coord_local #(
       !no_host_reg;
   assign halted_now = seen_running_reg && stopped;
 
-  // the engine's error level belongs to the previous run until the start has been taken
+  // the engine's error level belongs to the previous run until the start has been taken. It rises at the
+  // failing response, while the engine still takes the responses owed, so a run ends only on done
   assign engine_failed = engine_error && !engine_start_reg;
 
   assign classes_missing = (required & ~class_healthy) != 4'd0;
@@ -183,6 +185,9 @@ module pg_coord_local #(
 
   assign host_selftest = repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE);
   assign host_rebind = repair_ctrl_rebind && !repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE);
+
+  // a host self-test or rebinding keeps the self-test unit and the engine, so the local phase waits for its end
+  assign local_begin = local_go && stopped && (host_reg == H_IDLE);
 
   // boot sequence of this core
   always @(*) begin
@@ -202,7 +207,7 @@ module pg_coord_local #(
         L_STOP: begin
           if (boot_abort) begin
             state_next = L_STARTUP;
-          end else if (local_go && stopped) begin
+          end else if (local_begin) begin
             state_next = selftest_enable ? L_SELFTEST : L_GUARD_START;
           end
         end
@@ -265,7 +270,7 @@ module pg_coord_local #(
           state_next = rebind_needed ? L_REBIND_WAIT : L_DONE;
         end
         L_REBIND_WAIT: begin
-          if (engine_failed) begin
+          if (engine_done && engine_failed) begin
             state_next = L_FAILED;
           end else if (engine_done) begin
             state_next = L_DONE;
@@ -318,7 +323,7 @@ module pg_coord_local #(
         host_next = H_IDLE;
       end
       H_REBIND: begin
-        if (engine_failed || engine_done) begin
+        if (engine_done) begin
           host_next = H_IDLE;
         end
       end
@@ -391,7 +396,7 @@ module pg_coord_local #(
         status_reg <= 4'b0001;
       end else if (host_reg == H_DIAG) begin
         status_reg <= 4'b0010;
-      end else if ((host_reg == H_REBIND) && engine_failed) begin
+      end else if ((host_reg == H_REBIND) && engine_done && engine_failed) begin
         status_reg <= 4'b1000;
       end else if ((host_reg == H_REBIND) && engine_done) begin
         status_reg <= 4'b0100;
@@ -422,7 +427,7 @@ module pg_coord_local #(
       lost_reg       <= 1'b0;
       no_host_reg    <= 1'b0;
     end else begin
-      if ((state_reg == L_STOP) && local_go && stopped && !selftest_enable) begin
+      if ((state_reg == L_STOP) && local_begin && !selftest_enable) begin
         diag_flag_reg <= 1'b1;
       end
       // result levels are taken a cycle or two after their pulses, when every unit has settled them
@@ -517,9 +522,10 @@ module pg_coord_local #(
   assign host_allowed = diag_flag_reg && !no_host_reg && !lost_reg;
   assign defect_flags = {guard_flag_reg, port_flag_reg, kat_flag_reg, diag_flag_reg};
 
-  assign rights_local = (in_local && !lost_reg) || (host_reg == H_SELFTEST) || (host_reg == H_DIAG);
+  // a host run that boot overtakes has the rights of the waiting local phase only
+  assign rights_local = (in_local && !lost_reg) || (((host_reg == H_SELFTEST) || (host_reg == H_DIAG)) && !boot_busy);
   assign rights_own_ptcm = guard_flag_reg && !lost_reg && boot_busy;
-  assign rights_host = (host_reg == H_REBIND);
+  assign rights_host = (host_reg == H_REBIND) && !boot_busy;
 
   assign unused_bits = ^{prog_len[WORD_W-1:WORD_W-5], data_dst[WORD_W-1:16]};
 

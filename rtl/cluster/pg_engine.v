@@ -571,7 +571,9 @@ module pg_engine #(
             marked_reg <= 32'd0;
             cycles_reg <= 32'd0;
           end else if (kat_start) begin
-            mode_reg <= MODE_KAT;
+            // a failed run's error would discard the check's bundles
+            mode_reg  <= MODE_KAT;
+            error_reg <= 1'b0;
           end
         end
         MODE_FMAP: begin

@@ -47,11 +47,22 @@ set_output_delay -clock jtag_tck -max 2000 [get_ports jtag_tdo]
 set_output_delay -clock jtag_tck -min 500 [get_ports jtag_tdo]
 
 # clock domain crossing
-# TCK has no phase relation to clk. Every signal between the TAP and the clk
-# domain passes a two-register synchronizer, and data words are held stable by
-# a handshake until the far side acknowledges them, so no path between the two
-# clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks {clk clk_ports}] -group [get_clocks jtag_tck]
+# TCK has no phase relation to clk. The request, acknowledge, ready and halted
+# levels pass a two-register synchronizer, whose first register is not timed.
+# The command and result words are held by the handshake, but the far side
+# takes them at the first edge that sees the synchronized level, so each word
+# must arrive within one period of its capturing clock. A clock group would
+# remove these bounds from timing, so false paths part the clocks instead.
+# The bounds leave out clock latency (-ignore_clock_latency, as OpenSTA has no
+# -datapath_only), and the held words have no hold requirement.
+set_false_path -from [get_clocks jtag_tck] -to [get_cells u_debug.u_req_sync.meta_reg*]
+set_false_path -from [get_clocks clk] -to [get_cells u_debug_tck.u_sync.meta_reg*]
+set_max_delay -ignore_clock_latency $clock_period -from [get_cells u_debug_tck.command_*_reg*] \
+  -to [get_cells {u_debug.op_reg* u_debug.addr_reg* u_debug.data_reg*}]
+set_max_delay -ignore_clock_latency $tck_period -from [get_cells u_debug.result_*_reg*] \
+  -to [get_cells u_debug_tck.last_*_reg*]
+set_false_path -hold -from [get_clocks {clk clk_ports}] -to [get_clocks jtag_tck]
+set_false_path -hold -from [get_clocks jtag_tck] -to [get_clocks {clk clk_ports}]
 
 # resets
 # the synchronous reset reaches every register through a buffer tree that only

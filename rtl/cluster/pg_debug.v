@@ -83,6 +83,7 @@ module pg_debug #(
   reg                       ack_reg;
   reg                       ready_reg;
   reg                       active_reg;
+  reg                       posted_reg;
   reg     [            3:0] result_op_reg;
   reg     [            1:0] result_status_reg;
   reg     [           31:0] result_data_reg;
@@ -223,7 +224,13 @@ module pg_debug #(
     case (state_reg)
       S_SETTLE: begin
         if (settle_count_reg == SETTLE_CYCLES) begin
-          state_next = req_sync ? S_ABORTED : S_IDLE;
+          if (!req_sync) begin
+            state_next = S_IDLE;
+          end else if (posted_reg) begin
+            state_next = S_DONE;
+          end else begin
+            state_next = S_ABORTED;
+          end
         end
       end
       S_IDLE: begin
@@ -403,6 +410,20 @@ module pg_debug #(
 
   // Results are not reset by rst_n, so that a reset never changes them while
   // the TCK side may be taking them. They are read only after an acknowledge.
+  // The posted flag is not reset by rst_n either. It marks a result written
+  // for the request that is still up, which after a reset is acknowledged
+  // again instead of being overwritten with ERROR. It clears once the
+  // request is seen low, so the request's own reset by jtag_trst_n clears it.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (finish) begin
+        posted_reg <= 1'b1;
+      end else if (!req_sync && (state_reg != S_SETTLE)) begin
+        posted_reg <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (finish) begin
       result_op_reg     <= op_reg;

@@ -50,13 +50,17 @@ cov_chain = $(if $(word 2,$(1)),$(eval $(COV_BUILD)/$(word 2,$(1))/sim: | $(COV_
   $(call cov_chain,$(wordlist 2,$(words $(1)),$(1))))
 $(call cov_chain,$(COV_CONFIGS))
 
-.PHONY: coverage coverage-build
+.PHONY: coverage coverage-build coverage-exclusions
 
 coverage-build: $(foreach config,$(COV_CONFIGS),$(COV_BUILD)/$(config)/sim)
 
+# every exclusion must stand on the lines that its key names, checked before any build starts
+coverage-exclusions:
+	python3 dv/coverage/rtl_coverage.py --check $(COV_EXCLUSIONS)
+
 # the C++ is compiled in a step of its own, so that the memory that Verilator holds is freed
 # first, and at -O0, because the test processes become very large functions.
-$(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt
+$(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt | coverage-exclusions
 	@mkdir -p $(@D)
 	@rm -f $(@D)/times.tsv
 	$(COV_TIMED) $(@D)/times.tsv -- verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(DV_TOP) \
@@ -67,7 +71,7 @@ $(COV_BUILD)/%/sim: $(DV_SOURCES) dv/coverage/coverage.vlt
 
 # unit testbenches are small, and build beside the top-level ones. Their C++ is compiled as one file,
 # because one file per class with precompiled headers took about twice the CPU time.
-$(COV_BUILD)/unit/%/sim: $(DV_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f) dv/coverage/coverage.vlt
+$(COV_BUILD)/unit/%/sim: $(DV_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f) dv/coverage/coverage.vlt | coverage-exclusions
 	@mkdir -p $(@D)
 	@rm -f $(@D)/times.tsv
 	$(COV_TIMED) $(@D)/times.tsv -- verilator $(COV_FLAGS) --timescale 1ns/1ps --top-module $(UNIT_TOP_$*) \
@@ -106,7 +110,7 @@ endef
 
 # every run must pass, line and branch coverage of rtl/ must each reach COV_MIN percent, and
 # every cover point must be reached unless the exclusions list it as unreachable
-coverage: $(cov_results)
+coverage: coverage-exclusions $(cov_results)
 	@failed=0; for result in $(cov_results); do \
 	  if [ "$$(cat $$result)" != pass ]; then failed=$$((failed + 1)); echo "FAIL $${result%.result}.log"; fi; \
 	done; \

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Keep the rtl/ points of a merged coverage file, drop the listed exclusions, sum per file, and list
-the cover points (cover properties and covergroup bins) that no run reached."""
+the cover points (cover properties and covergroup bins) that no run reached. Every exclusion must still
+stand on the lines that its key names, or nothing is measured."""
 
 import argparse
 import re
@@ -11,6 +12,7 @@ RECORD = re.compile(r"^C '(.*)' (\d+)$")
 COUNTED = ("line", "branch")
 # exit status when the figures were written but a cover point was not reached
 MISSED_COVER = 3
+CASE_TOKEN = re.compile(r"\bendcase\b|\bcase[zx]?\s*\(")
 
 
 def parse_key(key):
@@ -21,6 +23,74 @@ def parse_key(key):
     return fields
 
 
+def read_source(path):
+    """Lines without comments, with their white space collapsed."""
+    try:
+        with open(path) as handle:
+            return [" ".join(text.split("//")[0].split()) for text in handle]
+    except OSError as error:
+        sys.exit(f"{path}: {error.strerror}")
+
+
+def case_header(lines, index):
+    """The header of the innermost case statement that is open at lines[index]."""
+    depth = 0
+    for number in range(index - 1, -1, -1):
+        for match in reversed(list(CASE_TOKEN.finditer(lines[number]))):
+            if match.group() == "endcase":
+                depth += 1
+            elif depth:
+                depth -= 1
+            else:
+                return lines[number][match.start():]
+    return None
+
+
+def arm_text(lines, index):
+    """The whole default arm that begins at lines[index]."""
+    if not lines[index].startswith("default:"):
+        return None
+    text = ""
+    for line in lines[index:]:
+        text = f"{text} {line}".strip()
+        body = text[len("default:"):].strip()
+        if body.startswith("begin"):
+            depth = 0
+            for match in re.finditer(r"\b(begin|end)\b", body):
+                depth += 1 if match.group() == "begin" else -1
+                if depth == 0:
+                    return f"default: {body[:match.end()]}"
+        elif ";" in body:
+            return f"default: {body[:body.index(';') + 1]}"
+    return None
+
+
+def key_span(key, lines, index):
+    """First and last index of the lines that key names, if it names lines[index] onwards."""
+    if key.startswith("function "):
+        if not re.match(rf"function\b.*\b{re.escape(key[len('function '):])}\s*;", lines[index]):
+            return None
+        ends = [end for end in range(index, len(lines)) if re.match(r"endfunction\b", lines[end])]
+        return (index, ends[0]) if ends else None
+    if key.startswith("case "):
+        header, _, arm = key.partition(" default:")
+        if arm_text(lines, index) == f"default:{arm}" and case_header(lines, index) == header:
+            return (index, index)
+        return None
+    return (index, index) if key in lines[index] else None
+
+
+def check_key(entry, lines):
+    """A row fits when its lines are exactly those that its key names."""
+    first, last = entry["first"] - 1, entry["last"] - 1
+    if 0 <= first < len(lines) and key_span(entry["key"], lines, first) == (first, last):
+        return None
+    found = [span for span in (key_span(entry["key"], lines, index) for index in range(len(lines))) if span]
+    where = ", ".join(f"{a + 1}" if a == b else f"{a + 1}-{b + 1}" for a, b in found)
+    return f"{entry['where']}: {entry['file']} {entry['lines']} does not hold {entry['key']!r}, " \
+        + (f"found at {where}" if found else "found nowhere")
+
+
 def read_exclusions(path):
     exclusions = []
     with open(path) as handle:
@@ -28,14 +98,19 @@ def read_exclusions(path):
             if not text.strip() or text.startswith("#"):
                 continue
             columns = text.rstrip("\n").split("\t")
-            if len(columns) != 4 or not columns[3].strip():
-                sys.exit(f"{path}:{number}: want file, lines, type and a reason, tab separated")
-            file_name, lines, kind, reason = columns
+            if len(columns) != 5 or not columns[3].strip() or not columns[4].strip():
+                sys.exit(f"{path}:{number}: want file, lines, type, key and a reason, tab separated")
+            file_name, lines, kind, key, reason = columns
             first, _, last = lines.partition("-")
             if kind not in COUNTED + ("any", "cover") and not kind.startswith("bin "):
                 sys.exit(f"{path}:{number}: unknown point type {kind}")
-            exclusions.append({"file": file_name, "first": int(first), "last": int(last or first),
-                               "type": kind, "where": f"{path}:{number}", "used": 0, "reason": reason.strip()})
+            exclusions.append({"file": file_name, "lines": lines, "first": int(first), "last": int(last or first),
+                               "type": kind, "key": " ".join(key.split()), "where": f"{path}:{number}", "used": 0,
+                               "reason": reason.strip()})
+    sources = {file_name: read_source(file_name) for file_name in {entry["file"] for entry in exclusions}}
+    misfits = [problem for problem in (check_key(entry, sources[entry["file"]]) for entry in exclusions) if problem]
+    if misfits:
+        sys.exit("exclusions off their keys:\n  " + "\n  ".join(misfits))
     return exclusions
 
 
@@ -80,14 +155,20 @@ def read_known(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("merged")
-    parser.add_argument("exclusions")
-    parser.add_argument("output")
+    parser.add_argument("merged", nargs="?")
+    parser.add_argument("exclusions", nargs="?")
+    parser.add_argument("output", nargs="?")
+    parser.add_argument("--check", metavar="EXCLUSIONS", help="only check that every row stands on its key's lines")
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--table")
     parser.add_argument("--partial", action="store_true", help="one build's runs, so unused exclusions are allowed")
     parser.add_argument("--known", help="known-failures file: cover-FILE:LINE entries are reported, not failed")
     args = parser.parse_args()
+    if args.check:
+        print(f"{args.check}: {len(read_exclusions(args.check))} rows, each on the lines of its key")
+        return
+    if not args.output:
+        parser.error("want the merged coverage file, the exclusions and the output file")
     known = read_known(args.known) if args.known else {}
 
     exclusions = read_exclusions(args.exclusions)

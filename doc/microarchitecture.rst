@@ -654,7 +654,7 @@ Interrupt ports of ``pg_core``
    * - ``irq_valid``
      - in
      - 1
-     - an interrupt is offered, from a register of ``pg_irq``
+     - an interrupt is offered, from a register of ``pg_irq``, and withdrawn in a cycle in which another core takes the same source
    * - ``irq_source``
      - in
      - 5
@@ -675,7 +675,7 @@ Interrupt controller
 
 ``pg_irq`` holds IRQ_STATUS, IRQ_ENABLE, the route registers and the pending bits. The register block passes it every register write and the beat address of every access, and takes its read data for beats 0x060 to 0x06F and its IRQ_STATUS and IRQ_ENABLE bits for beat 0x001. The register block itself is ``pg_regs``, which arbitrates the host and the crossbar and holds the global registers, the task registers and REMAP. The CORE_k and XFER_k blocks are in ``pg_core_regs`` and the REPAIR_k blocks with the repair and refusal registers in ``pg_repair_regs``, both below ``pg_regs``.
 
-Delivery takes two register stages. The first registers, for each core, the sources that will be pending in the next cycle, have ENABLE set, name a task below NUM_CORES whose REMAP entry is this core, and find the core running. The second picks the highest PRIORITY among them, the lowest source on a tie, into the offer register. An event is therefore offered two cycles after its pulse, and a route, enable, remap or running change reaches the offer two cycles after it is made. The pick leaves out the sources that a core takes in the same cycle, and a source still offered to another core, which happens for one cycle after a remap moves its task. The new core is then offered the source only after the old core's take, if any, has cleared it, so a source is taken once for each event.
+Delivery takes two register stages. The first registers, for each core, the sources that will be pending in the next cycle, have ENABLE set, name a task below NUM_CORES whose REMAP entry is this core, and find the core running. The second picks the highest PRIORITY among them, the lowest source on a tie, into the offer register. An event is therefore offered two cycles after its pulse, and a route, enable, remap or running change reaches the offer two cycles after it is made. The pick leaves out the sources that a core takes in the same cycle, and a source still offered to another core, which happens for one cycle after a remap moves its task. The old core can still take the source two cycles after its last offer, which is the first cycle in which the new core's offer register holds it, so ``irq_valid`` of a core is low in a cycle in which another core takes the offered source. A source is therefore taken once for each event.
 
 The cluster events reach ``pg_irq`` as one-cycle pulses:
 

@@ -57,8 +57,10 @@ module pg_irq_checker #(
   logic [32*32-1:0] route_past;
   logic [SOURCES-1:0] taken;
   logic [SOURCES-1:0] taken_settled;
-  logic [NUM_CORES-1:0] offer_past_valid;
-  logic [SRC_W-1:0] offer_past_source[NUM_CORES];
+  logic [NUM_CORES-1:0] offer_past1_valid;
+  logic [NUM_CORES-1:0] offer_past2_valid;
+  logic [SRC_W-1:0] offer_past1_source[NUM_CORES];
+  logic [SRC_W-1:0] offer_past2_source[NUM_CORES];
 
   logic [SRC_W-1:0] offer_source[NUM_CORES];
   logic [SRC_W-1:0] take_source[NUM_CORES];
@@ -124,16 +126,17 @@ module pg_irq_checker #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_prev        <= '0;
-      expected_known   <= 1'b0;
-      expected_pending <= '0;
-      pending_past     <= '0;
-      take_quiet       <= '0;
-      route_quiet      <= '0;
-      route_past       <= '0;
-      taken            <= '0;
-      taken_settled    <= '0;
-      offer_past_valid <= '0;
+      line_prev         <= '0;
+      expected_known    <= 1'b0;
+      expected_pending  <= '0;
+      pending_past      <= '0;
+      take_quiet        <= '0;
+      route_quiet       <= '0;
+      route_past        <= '0;
+      taken             <= '0;
+      taken_settled     <= '0;
+      offer_past1_valid <= '0;
+      offer_past2_valid <= '0;
       for (int core = 0; core < NUM_CORES; core++) begin
         routed_past1[core] <= '0;
         routed_past2[core] <= '0;
@@ -141,20 +144,22 @@ module pg_irq_checker #(
         eligible_past1[core] <= '0;
         eligible_past2[core] <= '0;
         eligible_past3[core] <= '0;
-        offer_past_source[core] <= '0;
+        offer_past1_source[core] <= '0;
+        offer_past2_source[core] <= '0;
       end
     end else begin
-      line_prev        <= irq_lines[LINES-1:0];
-      expected_known   <= 1'b1;
-      expected_pending <= expected_next;
-      pending_past     <= pending;
-      take_quiet       <= {take_quiet[1:0], irq_take == '0};
-      route_past       <= route_words;
-      route_quiet      <= {route_quiet[1:0], route_words == route_past};
+      line_prev         <= irq_lines[LINES-1:0];
+      expected_known    <= 1'b1;
+      expected_pending  <= expected_next;
+      pending_past      <= pending;
+      take_quiet        <= {take_quiet[1:0], irq_take == '0};
+      route_past        <= route_words;
+      route_quiet       <= {route_quiet[1:0], route_words == route_past};
       // a take marks the source until an event sets it again, and an event in the take's cycle wins
-      taken            <= (taken | take_clear) & ~set;
-      taken_settled    <= taken & ~set;
-      offer_past_valid <= irq_offer_valid;
+      taken             <= (taken | take_clear) & ~set;
+      taken_settled     <= taken & ~set;
+      offer_past1_valid <= irq_offer_valid;
+      offer_past2_valid <= offer_past1_valid;
       for (int core = 0; core < NUM_CORES; core++) begin
         routed_past1[core] <= routed[core];
         routed_past2[core] <= routed_past1[core];
@@ -162,7 +167,8 @@ module pg_irq_checker #(
         eligible_past1[core] <= eligible[core];
         eligible_past2[core] <= eligible_past1[core];
         eligible_past3[core] <= eligible_past2[core];
-        offer_past_source[core] <= offer_source[core];
+        offer_past1_source[core] <= offer_source[core];
+        offer_past2_source[core] <= offer_past1_source[core];
       end
     end
   end
@@ -201,12 +207,12 @@ module pg_irq_checker #(
       );
 
     // the latency bound: routes and eligible sources held for three cycles with no take give
-    // an offer of the best of them
+    // an offer of the best of them, unless a core that lost it to a remap takes it in this cycle
     assert property (@(posedge clk) disable iff (!rst_n)
         (route_words == route_past) && (route_quiet == 3'b111) && (routed[gk] == routed_past1[gk]) && (routed[gk] == routed_past2[gk]) &&
         (routed[gk] == routed_past3[gk]) && (eligible[gk] == eligible_past1[gk]) &&
         (eligible[gk] == eligible_past2[gk]) && (eligible[gk] == eligible_past3[gk]) &&
-        (eligible[gk] != '0) && (take_quiet == 3'b111) |->
+        (eligible[gk] != '0) && (take_quiet == 3'b111) && !take_clear[best[gk]] |->
         irq_offer_valid[gk] && (offer_source[gk] == best[gk]))
     else
       $error(
@@ -217,9 +223,10 @@ module pg_irq_checker #(
           offer_source[gk]
       );
 
-    // the core takes only what it was offered in the cycle before
+    // the core registers the offer at its input and signals the take a cycle after the
+    // boundary, so a take is of the offer two cycles before
     assert property (@(posedge clk) disable iff (!rst_n)
-        irq_take[gk] |-> offer_past_valid[gk] && (offer_past_source[gk] == take_source[gk]))
+        irq_take[gk] |-> offer_past2_valid[gk] && (offer_past2_source[gk] == take_source[gk]))
     else $error("interrupts: core %0d took source %0d, not offered", gk, take_source[gk]);
 
     // a source is offered to one core at a time, and taken by one core in a cycle

@@ -240,6 +240,7 @@ module pg_irq #(
 
       wire    [SOURCES-1:0] routed;
       reg     [SOURCES-1:0] offered_elsewhere;
+      reg     [SOURCES-1:0] taken_elsewhere;
       reg     [SOURCES-1:0] candidates;
       reg     [ LEVELS-1:0] levels;
       reg     [ LEVELS-1:0] top_level;
@@ -263,9 +264,13 @@ module pg_irq #(
       // withdrawn and its take, if any, has been seen, so that it is taken once
       always @(*) begin
         offered_elsewhere = {SOURCES{1'b0}};
+        taken_elsewhere   = {SOURCES{1'b0}};
         for (other = 0; other < NUM_CORES; other = other + 1) begin
           if ((other != gk) && offer_valid_reg[other]) begin
             offered_elsewhere[offer_source_reg[other]] = 1'b1;
+          end
+          if ((other != gk) && irq_take[other]) begin
+            taken_elsewhere[irq_take_source[SRC_W*other+:SRC_W]] = 1'b1;
           end
         end
         candidates = eligible_reg[gk] & ~take_clear & ~offered_elsewhere;
@@ -293,7 +298,9 @@ module pg_irq #(
         end
       end
 
-      assign irq_offer_valid[gk] = offer_valid_reg[gk];
+      // A core that loses an offered source to a remap can still take it two cycles after its last
+      // offer, which is the first cycle of the new core's offer, so that take withdraws the new offer.
+      assign irq_offer_valid[gk] = offer_valid_reg[gk] && !taken_elsewhere[offer_source_reg[gk]];
       assign irq_offer_source[SRC_W*gk+:SRC_W] = offer_source_reg[gk];
     end
   endgenerate

@@ -47,6 +47,8 @@ module irq_unit_tb #(
   logic host_shadow;
 
   int mask_count[NUM_CORES];
+  logic [NUM_CORES-1:0] offer_seen_valid;
+  logic [NUM_CORES*SrcW-1:0] offer_seen_source;
   int offers;
   int takes;
   int takes_by_source[32];
@@ -176,6 +178,8 @@ module irq_unit_tb #(
     core_running = '1;
     take = '0;
     take_source = '0;
+    offer_seen_valid = '0;
+    offer_seen_source = '0;
     for (int core = 0; core < NUM_CORES; core++) mask_count[core] = 0;
     for (int source = 0; source < 32; source++) takes_by_source[source] = 0;
     repeat (4) @(posedge clk);
@@ -211,20 +215,23 @@ module irq_unit_tb #(
       if ($urandom_range(0, 50) == 0)
         core_running[$urandom_range(0, NUM_CORES-1)] <= $urandom_range(0, 3) != 0;
 
-      // each core takes an offer it sees while running and unmasked, then masks itself a while
+      // each core registers the offer at its input, as the core does, takes a registered offer
+      // while running and unmasked, so its take comes two cycles after the offer, and then masks
+      // itself a while
       for (int core = 0; core < NUM_CORES; core++) begin
         take[core] <= 1'b0;
         if (mask_count[core] > 0) mask_count[core]--;
         if (offer_valid[core]) offers++;
-        if (offer_valid[core] && mask_count[core] == 0 && core_running[core] && $urandom_range(
-                0, 2
-            ) == 0) begin
+        if (offer_seen_valid[core] && mask_count[core] == 0 && core_running[core] &&
+            $urandom_range(0, 2) == 0) begin
           take[core] <= 1'b1;
-          take_source[SrcW*core+:SrcW] <= offer_source[SrcW*core+:SrcW];
+          take_source[SrcW*core+:SrcW] <= offer_seen_source[SrcW*core+:SrcW];
           mask_count[core] = MaskMin + $urandom_range(0, 20);
           takes++;
-          takes_by_source[offer_source[SrcW*core+:SrcW]]++;
+          takes_by_source[offer_seen_source[SrcW*core+:SrcW]]++;
         end
+        offer_seen_valid[core] = offer_valid[core];
+        offer_seen_source[SrcW*core+:SrcW] = offer_source[SrcW*core+:SrcW];
       end
     end
 

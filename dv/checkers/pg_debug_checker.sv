@@ -5,6 +5,7 @@ module pg_debug_checker #(
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
+    input logic                                              command_req,
     input logic                                              req_sync,
     input logic [                                       3:0] command_op,
     input logic [                                      31:0] command_addr,
@@ -40,10 +41,12 @@ module pg_debug_checker #(
 
   localparam int BP = `PG_NUM_BREAKPOINTS;
   localparam int PC_W = `PG_PC_W;
+  localparam logic [3:0] S_SETTLE = 4'd0;
   localparam logic [3:0] S_IDLE = 4'd1;
   localparam logic [3:0] S_DECODE = 4'd2;
   localparam logic [3:0] S_MEM_RSP = 4'd4;
   localparam logic [3:0] S_REG = 4'd5;
+  localparam logic [3:0] S_DONE = 4'd9;
   localparam logic [3:0] S_DRAIN = 4'd10;
   localparam logic [3:0] S_ABORTED = 4'd11;
 
@@ -85,8 +88,10 @@ module pg_debug_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(command_ack) |-> $past(req_sync))
   else $error("a_ack_needs_request");
 
+  // rst_n in the antecedent as well, because a reset of one cycle is over before
+  // the disable sees it
   a_ack_held :
-  assert property (@(posedge clk) disable iff (!rst_n) command_ack && req_sync |=> command_ack)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && command_ack && req_sync |=> command_ack)
   else $error("a_ack_held");
 
   a_ack_drops :
@@ -98,6 +103,17 @@ module pg_debug_checker #(
       {result_op, result_status, result_data}
   ))
   else $error("a_result_stable");
+
+  // The TCK side takes the result at the edge at which it drops its request,
+  // so an acknowledged result must not change before the request is low, also
+  // under rst_n. The raw request is sampled here because rst_n clears req_sync.
+  logic result_owed = 1'b0;
+
+  always @(posedge clk) result_owed <= (result_owed || command_ack) && command_req;
+
+  a_result_held :
+  assert property (@(posedge clk) result_owed |-> $stable({result_op, result_status, result_data}))
+  else $error("a_result_held");
 
   // the TCK side holds the command words while its request is up
   a_command_stable :
@@ -192,14 +208,15 @@ module pg_debug_checker #(
     else $error("a_bp_reset_clear");
   end
 
-  // exactly one finish for each request, and the acknowledge two cycles after it
+  // exactly one finish for each request, also across rst_n, and the acknowledge
+  // two cycles after it
   int finishes;
   logic req_seen;
 
   always_ff @(posedge clk) begin
-    req_seen <= req_sync;
-    if (!rst_n || (req_sync && !req_seen)) finishes <= 0;
-    else if (finish) finishes <= finishes + 1;
+    req_seen <= command_req;
+    if (command_req && !req_seen) finishes <= 0;
+    else if (finish && rst_n) finishes <= finishes + 1;
   end
 
   a_one_finish :
@@ -217,6 +234,9 @@ module pg_debug_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) state_reg == S_DRAIN && owed > 0);
   c_abort_after_reset :
   cover property (@(posedge clk) disable iff (!rst_n) state_reg == S_ABORTED);
+  c_ack_again_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_reg == S_DONE && $past(state_reg) == S_SETTLE);
 
 endmodule
 
@@ -225,6 +245,7 @@ bind pg_debug pg_debug_checker #(
 ) u_pg_debug_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .command_req  (command_req),
     .req_sync     (req_sync),
     .command_op   (command_op),
     .command_addr (command_addr),

@@ -4,8 +4,9 @@
 // step. Each clock changes level after a free number of steps between its half-period limits,
 // so the two run at any phase and with jitter. The TAP is replaced by free capture, update and
 // shift inputs, the core stays running, and the crossbar takes a request at once and answers
-// within RSP_WAIT clk cycles. CHECK 0 one response per request, 1 covers. The progress
-// bounds are proved on each side alone, in pg_debug_side_formal
+// within RSP_WAIT clk cycles. CHECK 0 one response per request and a result held until the
+// TCK side takes it, with rst_n asserted again at any clk edge, 1 covers. The progress bounds
+// are proved on each side alone, in pg_debug_side_formal
 module pg_debug_formal #(
     parameter int CLK_HALF_MIN = 2,
     parameter int CLK_HALF_MAX = 2,
@@ -17,6 +18,7 @@ module pg_debug_formal #(
     (* gclk *) input logic step,
     input logic clk_change,
     input logic tck_change,
+    input logic rst_assert,
     input logic dbg_capture,
     input logic dbg_update,
     input logic [`PG_DBG_DR_W-1:0] dbg_shift_data,
@@ -54,13 +56,14 @@ module pg_debug_formal #(
     if (tck_toggle) jtag_tck <= !jtag_tck;
   end
 
-  // resets: rst_n over the first clk edge, jtag_trst_n in the first step only
+  // resets: rst_n over the first clk edge and, in the checks, over any later one, jtag_trst_n
+  // in the first step only
   logic rst_n = 1'b0;
   logic jtag_trst_n = 1'b0;
 
   always @(posedge step) begin
     jtag_trst_n <= 1'b1;
-    if (clk_toggle && clk) rst_n <= 1'b1;
+    if (clk_toggle && clk) rst_n <= !(CHECK == 0 && rst_assert);
   end
 
   // the two sides
@@ -173,8 +176,6 @@ module pg_debug_formal #(
   logic [1:0] owed = '0;
   logic [3:0] owed_wait = '0;
 
-  assign clk_rise = clk_toggle && !clk;
-
   always @(posedge step) begin
     assume (!(dbg_capture && dbg_update));
     if (m_rsp_valid) assume (owed != 0);
@@ -192,7 +193,8 @@ module pg_debug_formal #(
   logic req_rose;
   logic req_fell;
   logic finished;
-  logic done_seen = 1'b0;
+  logic result_owed = 1'b0;
+  logic [37:0] result_before;
   logic [1:0] finishes = '0;
   logic [1:0] accesses = '0;
   logic releasing = 1'b0;
@@ -201,12 +203,14 @@ module pg_debug_formal #(
 
   assign req_rose = command_req && !req_seen;
   assign req_fell = !command_req && req_seen;
-  assign finished = clk_side.state_reg == 4'd9 && !done_seen;
+  assign clk_rise = clk_toggle && !clk;
+  assign finished = clk_rise && rst_n && clk_side.finish;
   assign tck_free = tck_side.state_reg == 2'd0 && tck_side.ready_sync;
 
   always @(posedge step) begin
     req_seen <= command_req;
-    done_seen <= clk_side.state_reg == 4'd9;
+    result_owed <= (result_owed || command_ack) && command_req;
+    result_before <= {result_op, result_status, result_data};
     if (req_rose) accesses <= '0;
     else if (clk_rise && rst_n && m_req_valid && accesses != 2'd3) accesses <= accesses + 2'd1;
     if (req_rose) begin
@@ -228,6 +232,7 @@ module pg_debug_formal #(
       if (req_fell) assert (finishes == 2'd1);
       if (req_fell) assert (result_op == op_sent);
       if (!command_req && !releasing) assert (!finished);
+      if (result_owed) assert ({result_op, result_status, result_data} == result_before);
     end
     if (CHECK == 1) begin
       cover (req_fell && op_sent == `PG_DBG_OP_MEM_READ);

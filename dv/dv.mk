@@ -74,7 +74,7 @@ dv_plusargs = $(DV_DEFINES_$(2)) +TEST=$(call dv_test,$(1)) +SEED=$(call dv_seed
 # make starts the runs in this order, so that no long run is left to the end: the largest configuration
 # first and, within one, the runs that took longest (a random initial state, repeated boots with self-test)
 DV_CONFIG_ORDER := maximal default hetero minimal
-DV_LONG_RUNS := debug_halt_step_slowtck reset_domains firewall_walk smoke reset firewall boot_reset_repair selftest_mux_path boot_axi_errors axi_err \
+DV_LONG_RUNS := debug_halt_step_slowtck debug_rst_n_result reset_domains firewall_walk smoke reset firewall boot_reset_repair selftest_mux_path boot_axi_errors axi_err \
   lsu_mac_boot_repair1 lsu_mac_boot_repair2 \
   boot_diagnosis_incomplete selftest_operator r2_merge_ext boot_guard_declined boot_one_fault_each boot_no_candidate \
   r2_default_mix r2_pred_forward boot_cycles r2_uninit_store mutant_regs boot_master_stall dr1_write_port \
@@ -156,9 +156,10 @@ dv_ci_extra = $(foreach run,$(sort $(foreach config,$(dv_other_configs),$(DV_RUN
 # the random programs with duplication on among them
 DV_CI_SPREAD := smoke random1 fault_random1 dup_random dup_fault_random
 # runs that CI takes at the minimal build: the CR-2 case of cr_host_chain_rights differs there, and
-# regs_contention runs there alone, as one short run, and the random programs with duplication on
-# take their fourth build there
-DV_CI_MINIMAL := cr_host_chain_rights regs_contention dup_random dup_fault_random
+# regs_contention runs there alone, as one short run, the random programs with duplication on
+# take their fourth build there, and debug_rst_n_result and irq_retake_offer, two short sweeps, take
+# their second
+DV_CI_MINIMAL := cr_host_chain_rights regs_contention dup_random dup_fault_random debug_rst_n_result irq_retake_offer
 DV_CI_MINIMAL_ONLY := regs_contention
 DV_CI_RESULTS := $(foreach run,$(DV_CI_SPREAD),$(DV_BUILD)/sim/maximal/$(run).result) \
   $(filter-out $(foreach run,$(DV_CI_MINIMAL_ONLY),$(DV_BUILD)/sim/default/$(run).result), \

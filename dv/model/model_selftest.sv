@@ -158,7 +158,7 @@ module model_selftest;
     check_reg(2, 27, 32'hFFFF_8000);
     check_reg(2, 28, 32'h0000_7FFF);
     check_reg(2, 29, 32'h0000_0002);
-    check_reg(2, 30, 32'h0000_0002);
+    check_reg(2, 30, 32'h0000_0000);
     check_reg(2, 31, 32'h0000_0000);
     check_reg(2, 32, 32'h0000_0000);
     check_reg(2, 33, 32'h0000_0000);
@@ -879,6 +879,29 @@ module model_selftest;
     check("config of a small build", m.reg_read32('h4), 32'h0010_2041);
   endfunction
 
+  // task index: the lowest task below NUM_TASKS whose remap entry names the core, else 0
+  function automatic void test_task_index();
+    int remap[4];
+    fresh(4, 6, 64, '0);
+    check("no task", m.task_of_core(3), 0);
+    m.reg_write32('h1C, 4);
+    check("identity", m.task_of_core(3), 3);
+    remap = '{1, 1, 3, 3};
+    foreach (remap[task_index]) m.reg_write32('h200 + 4 * task_index, remap[task_index]);
+    check("core named by no entry", m.task_of_core(0), 0);
+    check("core named twice, lower task", m.task_of_core(1), 0);
+    check("core named twice, higher tasks", m.task_of_core(3), 2);
+    remap = '{3, 2, 1, 0};
+    foreach (remap[task_index]) m.reg_write32('h200 + 4 * task_index, remap[task_index]);
+    m.reg_write32('h1C, 2);
+    check("entry below NUM_TASKS", m.task_of_core(2), 1);
+    check("entry at NUM_TASKS", m.task_of_core(1), 0);
+    put(0, 1, enc_mfsr(5, SR_TASK_ID));
+    put(1, 0, enc_halt());
+    void'(start(3, 10));
+    check_reg(3, 5, 0);
+  endfunction
+
   // round robin
   function automatic void test_cores();
     fresh(2, 6, 64, '0);
@@ -913,6 +936,7 @@ module model_selftest;
     test_exception();
     test_illegal();
     test_boot();
+    test_task_index();
     test_cores();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");

@@ -687,7 +687,8 @@ package pg_model_pkg;
     endfunction
 
     function int task_of_core(int core);
-      for (int task_index = 0; task_index < num_cores; task_index++) if (remap[task_index] == core) return task_index;
+      for (int task_index = 0; task_index < num_tasks && task_index < num_cores; task_index++)
+        if (remap[task_index] == core) return task_index;
       return 0;
     endfunction
 

@@ -41,9 +41,12 @@
   `include "test_irq_loops.svh"
   `include "test_irq_priority.svh"
   `include "test_irq_follows_task.svh"
+  `include "test_irq_retake_offer.svh"
+  `include "test_task_remap.svh"
   `include "test_core_debug.svh"
   `include "test_debug_common.svh"
   `include "test_debug.svh"
+  `include "test_debug_rst_n_result.svh"
   `include "test_host_halt.svh"
   `include "test_xfer_abort.svh"
   `include "test_firewall_walk.svh"
@@ -58,6 +61,7 @@
   `include "test_dup_detect.svh"
   `include "test_dup_review.svh"
   `include "test_regs_rights.svh"
+  `include "test_boot_over_host.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -153,10 +157,15 @@
   `PG_TEST(irq_loops)
   `PG_TEST(irq_priority)
   `PG_TEST(irq_follows_task)
+  `PG_TEST(irq_retake_offer)
+  `PG_TEST(boot_tasks_ended_remap)
+  `PG_TEST(mfsr_task_remap)
+  `PG_TEST(boot_master_cleared)
   `PG_TEST(core_debug)
   `PG_TEST(debug_halt_step)
   `PG_TEST(jtag_reset_debug_access)
   `PG_TEST(debug_rst_n)
+  `PG_TEST(debug_rst_n_result)
   `PG_TEST(host_halt_start)
   `PG_TEST(xfer_abort_barrier)
   `PG_TEST(xfer_abort_master)
@@ -198,6 +207,8 @@
   `PG_TEST(dup_control)
   `PG_TEST(dup_reset)
   `PG_TEST(regs_rights)
+  `PG_TEST(boot_over_host_selftest)
+  `PG_TEST(boot_over_host_rebind)
 `endif
 
   task automatic run_test(string name);

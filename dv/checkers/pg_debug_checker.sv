@@ -5,6 +5,7 @@ module pg_debug_checker #(
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
+    input logic                                              crossing_rst_n,
     input logic                                              command_req,
     input logic                                              req_sync,
     input logic [                                       3:0] command_op,
@@ -106,10 +107,11 @@ module pg_debug_checker #(
 
   // The TCK side takes the result at the edge at which it drops its request,
   // so an acknowledged result must not change before the request is low, also
-  // under rst_n. The raw request is sampled here because rst_n clears req_sync.
+  // under rst_n. The raw request is sampled here because rst_n clears req_sync,
+  // and jtag_trst_n, which resets the crossing, ends the hand-over.
   logic result_owed = 1'b0;
 
-  always @(posedge clk) result_owed <= (result_owed || command_ack) && command_req;
+  always @(posedge clk) result_owed <= crossing_rst_n && (result_owed || command_ack) && command_req;
 
   a_result_held :
   assert property (@(posedge clk) result_owed |-> $stable({result_op, result_status, result_data}))
@@ -243,38 +245,39 @@ endmodule
 bind pg_debug pg_debug_checker #(
     .NUM_CORES(NUM_CORES)
 ) u_pg_debug_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .command_req  (command_req),
-    .req_sync     (req_sync),
-    .command_op   (command_op),
-    .command_addr (command_addr),
-    .command_data (command_data),
-    .command_ack  (command_ack),
-    .clock_ready  (clock_ready),
-    .result_op    (result_op),
-    .result_status(result_status),
-    .result_data  (result_data),
-    .state_reg    (state_reg),
-    .finish       (finish),
-    .owed_reg     (owed_reg),
-    .reg_owed_reg (reg_owed_reg),
-    .core_halted  (core_halted),
-    .dbg_resume   (dbg_resume),
-    .dbg_step     (dbg_step),
-    .dbg_reg_valid(dbg_reg_valid),
-    .dbg_reg_done (dbg_reg_done),
-    .dbg_bp_enable(dbg_bp_enable),
-    .dbg_bp_addr  (dbg_bp_addr),
-    .m_req_valid  (m_req_valid),
-    .m_req_ready  (m_req_ready),
-    .m_req_addr   (m_req_addr),
-    .m_req_write  (m_req_write),
-    .m_req_len    (m_req_len),
-    .m_req_last   (m_req_last),
-    .m_req_wdata  (m_req_wdata),
-    .m_req_wstrb  (m_req_wstrb),
-    .m_rsp_valid  (m_rsp_valid),
-    .m_rsp_ready  (m_rsp_ready),
-    .m_rsp_last   (m_rsp_last)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .crossing_rst_n (crossing_rst_n),
+    .command_req    (command_req),
+    .req_sync       (req_sync),
+    .command_op     (command_op),
+    .command_addr   (command_addr),
+    .command_data   (command_data),
+    .command_ack    (command_ack),
+    .clock_ready    (clock_ready),
+    .result_op      (result_op),
+    .result_status  (result_status),
+    .result_data    (result_data),
+    .state_reg      (state_reg),
+    .finish         (finish),
+    .owed_reg       (owed_reg),
+    .reg_owed_reg   (reg_owed_reg),
+    .core_halted    (core_halted),
+    .dbg_resume     (dbg_resume),
+    .dbg_step       (dbg_step),
+    .dbg_reg_valid  (dbg_reg_valid),
+    .dbg_reg_done   (dbg_reg_done),
+    .dbg_bp_enable  (dbg_bp_enable),
+    .dbg_bp_addr    (dbg_bp_addr),
+    .m_req_valid    (m_req_valid),
+    .m_req_ready    (m_req_ready),
+    .m_req_addr     (m_req_addr),
+    .m_req_write    (m_req_write),
+    .m_req_len      (m_req_len),
+    .m_req_last     (m_req_last),
+    .m_req_wdata    (m_req_wdata),
+    .m_req_wstrb    (m_req_wstrb),
+    .m_rsp_valid    (m_rsp_valid),
+    .m_rsp_ready    (m_rsp_ready),
+    .m_rsp_last     (m_rsp_last)
 );

@@ -125,6 +125,7 @@ module pg_debug_formal #(
   ) clk_side (
       .clk            (clk),
       .rst_n          (rst_n),
+      .jtag_trst_n    (jtag_trst_n),
       .command_req    (command_req),
       .command_op     (command_op),
       .command_addr   (command_addr),

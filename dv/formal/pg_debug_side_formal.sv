@@ -49,6 +49,7 @@ module pg_debug_side_formal #(
       ) dut (
           .clk            (clk),
           .rst_n          (started),
+          .jtag_trst_n    (started),
           .command_req    (command_req),
           .command_op     (command_op),
           .command_addr   (command_addr),

@@ -1103,6 +1103,7 @@ module pg_cluster #(
   ) u_debug (
       .clk            (clk),
       .rst_n          (rst_n),
+      .jtag_trst_n    (jtag_trst_n),
       .command_req    (debug_command_req),
       .command_op     (debug_command_op),
       .command_addr   (debug_command_addr),

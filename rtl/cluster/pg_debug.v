@@ -5,6 +5,7 @@ module pg_debug #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire jtag_trst_n,
 
     input  wire                 command_req,
     input  wire [          3:0] command_op,
@@ -105,6 +106,7 @@ module pg_debug #(
   reg     [     OWED_W-1:0] owed_reg;
 
   wire                      req_sync;
+  wire                      crossing_rst_n;
   wire    [            2:0] core_index;
   wire    [            1:0] bp_index;
   wire    [            1:0] lane;
@@ -144,6 +146,16 @@ module pg_debug #(
   reg                       set_reg;
   reg                       set_mem;
   reg                       set_bp;
+
+  // the crossing's own reset, asserted at once and released on clk
+  pg_sync_async_reset #(
+      .WIDTH(1)
+  ) u_crossing_reset (
+      .clk     (clk),
+      .arst_n  (jtag_trst_n),
+      .async_in(1'b1),
+      .sync_out(crossing_rst_n)
+  );
 
   pg_sync #(
       .WIDTH(1)
@@ -410,12 +422,14 @@ module pg_debug #(
 
   // Results are not reset by rst_n, so that a reset never changes them while
   // the TCK side may be taking them. They are read only after an acknowledge.
-  // The posted flag is not reset by rst_n either. It marks a result written
-  // for the request that is still up, which after a reset is acknowledged
-  // again instead of being overwritten with ERROR. It clears once the
-  // request is seen low, so the request's own reset by jtag_trst_n clears it.
+  // The posted flag marks a result written for the request that is still up,
+  // which after a reset of rst_n is acknowledged again instead of being
+  // overwritten with ERROR, so it is reset by jtag_trst_n, which also drops
+  // the request, and not by rst_n.
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!crossing_rst_n) begin
+      posted_reg <= 1'b0;
+    end else if (rst_n) begin
       if (finish) begin
         posted_reg <= 1'b1;
       end else if (!req_sync && (state_reg != S_SETTLE)) begin

@@ -813,7 +813,7 @@ Clocks and resets
 
 ``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug command in flight is aborted: a memory access already offered to the crossbar still completes at its target, but the clock side discards the responses still owed to it and answers BUSY until none remain. A register access already sent to a core is finished in the same way. A core halt request already delivered stays in effect. A Test-Logic-Reset entered through ``jtag_tms`` alone aborts nothing, and the command's result is captured by the next scan of DEBUG.
 
-A reset of ``rst_n`` alone aborts a running command too, and the capture reports BUSY until ``rst_n`` is released and the clock side is idle. The aborted command then ends with ERROR, and whatever it did before the reset stays done. A command that had already finished when ``rst_n`` was asserted keeps its result, which the clock side acknowledges again after the release if the request is still up. A command that reaches the clock side while ``rst_n`` is asserted is aborted in the same way. Breakpoints and debug halt requests are cleared by ``rst_n``.
+A reset of ``rst_n`` alone aborts a running command too, and the capture reports BUSY until ``rst_n`` is released and the clock side is idle. The aborted command then ends with ERROR, and whatever it did before the reset stays done. A command that had already finished when ``rst_n`` was asserted keeps its result, which the clock side acknowledges again after the release if the request is still up. The clock side remembers such a result across ``rst_n`` and forgets it at ``jtag_trst_n``, which it sees through a two-register synchroniser, so at power-up ``jtag_trst_n`` must be asserted for at least two ``clk`` cycles. A command that reaches the clock side while ``rst_n`` is asserted is aborted in the same way. Breakpoints and debug halt requests are cleared by ``rst_n``.
 
 Where requests meet
 -------------------

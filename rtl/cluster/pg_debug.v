@@ -147,13 +147,14 @@ module pg_debug #(
   reg                       set_mem;
   reg                       set_bp;
 
-  // the crossing's own reset, asserted at once and released on clk
-  pg_sync_async_reset #(
+  // The crossing's own reset reaches clk through a plain synchronizer, which
+  // rst_n must not reset, so it has none. It follows jtag_trst_n two edges late.
+  pg_sync #(
       .WIDTH(1)
   ) u_crossing_reset (
       .clk     (clk),
-      .arst_n  (jtag_trst_n),
-      .async_in(1'b1),
+      .rst_n   (1'b1),
+      .async_in(jtag_trst_n),
       .sync_out(crossing_rst_n)
   );
 

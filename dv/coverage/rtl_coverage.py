@@ -13,6 +13,7 @@ COUNTED = ("line", "branch")
 # exit status when the figures were written but a cover point was not reached
 MISSED_COVER = 3
 CASE_TOKEN = re.compile(r"\bendcase\b|\bcase[zx]?\s*\(")
+COMMENT = re.compile(r'"(?:\\.|[^"\\\n])*"|//[^\n]*|/\*.*?\*/', re.DOTALL)
 
 
 def parse_key(key):
@@ -23,13 +24,20 @@ def parse_key(key):
     return fields
 
 
+def uncomment(match):
+    """A string stays, and a comment gives way to as many line ends as it held."""
+    text = match.group()
+    return text if text.startswith('"') else "\n" * text.count("\n")
+
+
 def read_source(path):
     """Lines without comments, with their white space collapsed."""
     try:
         with open(path) as handle:
-            return [" ".join(text.split("//")[0].split()) for text in handle]
+            text = COMMENT.sub(uncomment, handle.read())
     except OSError as error:
         sys.exit(f"{path}: {error.strerror}")
+    return [" ".join(line.split()) for line in text.split("\n")]
 
 
 def case_header(lines, index):
@@ -81,12 +89,15 @@ def key_span(key, lines, index):
 
 
 def check_key(entry, lines):
-    """A row fits when its lines are exactly those that its key names."""
+    """A row fits when its key names one place in the file, and that place is exactly the row's lines."""
     first, last = entry["first"] - 1, entry["last"] - 1
-    if 0 <= first < len(lines) and key_span(entry["key"], lines, first) == (first, last):
-        return None
     found = [span for span in (key_span(entry["key"], lines, index) for index in range(len(lines))) if span]
+    if found == [(first, last)]:
+        return None
     where = ", ".join(f"{a + 1}" if a == b else f"{a + 1}-{b + 1}" for a, b in found)
+    if (first, last) in found:
+        return f"{entry['where']}: {entry['file']} {entry['lines']}: {entry['key']!r} is found at {where}, " \
+            "and must name one place"
     return f"{entry['where']}: {entry['file']} {entry['lines']} does not hold {entry['key']!r}, " \
         + (f"found at {where}" if found else "found nowhere")
 

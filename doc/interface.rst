@@ -71,7 +71,7 @@ Every initiator (a core's load-store unit, a core's repair port, the host window
    * - ``0x1000_0000 + k * 0x10_0000``, 64 KB
      - data TCM of core *k*
    * - ``0x1800_0000 + t * 0x10_0000``, 64 KB
-     - data TCM of the core that runs task *t*, through the remap table, for *t* below NUM_TASKS. Other task windows answer DECERR
+     - data TCM of the core that runs task *t*, through the remap table, for *t* below NUM_TASKS
    * - ``0x2000_0000 + k * 0x10_0000``, ``PTCM_DEPTH * 32`` bytes
      - program TCM of core *k*, bundle *b* at offset ``32*b``
    * - ``0x2008_0000 + k * 0x10_0000``, ``PTCM_DEPTH * 4`` bytes
@@ -80,7 +80,7 @@ Every initiator (a core's load-store unit, a core's repair port, the host window
      - cluster control registers (the register block below)
    * - ``0x4000_0000`` .. ``0xFFFF_FFFF``
      - external memory through the AXI4 manager, same address
-   * - anything else, and windows of cores or tasks that do not exist
+   * - anything else, windows of cores that do not exist, and windows of tasks at or above NUM_TASKS or whose REMAP_t names no existing core
      - DECERR
 
 Data TCM words are 32 bits. A write through the crossbar into a data TCM must have whole-word strobes: each group of four strobe bits is all ones or all zeros. A write with a partial word strobe writes nothing and answers SLVERR. A read that meets an uncorrectable word answers SLVERR with the raw data (:doc:`memory`).
@@ -94,7 +94,7 @@ Host interface
 
 The AXI4-Lite port reaches the register block at offsets ``0x0000`` .. ``0xFFFF`` and a window into the cluster map at ``0x0001_0000`` .. ``0x0001_FFFF``. A window access goes to cluster address ``WIN_BASE + offset`` as a 32-bit access with the same strobes, and it waits for the target's answer. Any other address answers DECERR. A window access that the target refuses answers SLVERR or DECERR as the target does. ``awprot`` and ``arprot`` are ignored.
 
-The port accepts one read and one write at a time, and a write whose address and data arrive in different cycles is accepted. It carries out one access at a time, so a register read or write waits while a window access of the other direction waits for its target. A register write takes only the bytes whose strobes are set. When a read and a write are accepted in the same cycle, the write takes effect first.
+The port accepts one read and one write at a time, and a write whose address and data arrive in different cycles is accepted. It carries out one access at a time, the coordinator's task-table reads included, which go first, so a register read or write waits while a window access of the other direction or a table read waits for its target. A register write takes only the bytes whose strobes are set. When a read and a write are accepted in the same cycle, the write takes effect first.
 
 AXI4 manager
 ------------
@@ -335,9 +335,9 @@ Per-core registers, at ``0x400 + 64*k``:
      - 0
      - [0] uncorrectable seen, [1] bus error seen
 
-State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. After reset every core is halted in state startup, so the host may write its program TCM and fault map and start it.
+State codes: 0 startup, 1 self-test, 2 self-test done, 3 guard passed, 4 guard declined, 5 self-repair done, 6 self-repair failed, 7 loading, 8 running, 9 halted, 10 exception, 11 idle (no task). The boot states are described in :doc:`repair`. A core that takes an illegal-bundle exception or an interrupt stays in state running. A core halted for an unrepairable fault is in state exception. After reset every core is halted in state startup, so, while no boot runs, the host may write its program TCM and fault map and start it.
 
-START is accepted only while the core is halted (STATE bit 5) and its REPAIR_STATUS.BUSY is clear, and is ignored otherwise. It starts the core at ENTRY with no branch pending and the interrupt mask clear, and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not between the issue cycles of a split bundle (:doc:`pipeline`), also inside delay slots. The bundles already issued complete, and the core then reports halted in state halted. The debug module's RESUME continues such a core where it stopped (Debug port below).
+START is accepted only while the core is halted (STATE bit 5), its REPAIR_STATUS.BUSY is clear and it is not waiting for DIAG_DONE after a barrier failure (:doc:`repair`, Repair outside boot), and is ignored otherwise. It starts the core at ENTRY with no branch pending and the interrupt mask clear, and leaves the loop registers, EPC and CAUSE as they were. HALT takes effect at the next bundle boundary that is not between the issue cycles of a split bundle (:doc:`pipeline`), also inside delay slots. The bundles already issued complete, and the core then reports halted in state halted. The debug module's RESUME continues such a core where it stopped (Debug port below).
 
 Transfer controller registers, at ``0x800 + 32*k``:
 
@@ -604,7 +604,7 @@ Boot starts in the first cycle after reset release when ``boot_auto`` is high, o
 
 The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle. A chain that the host started and that still runs when boot starts keeps its core's repair port, and responses return in order per initiator, so that core's guard and image loads wait behind the chain. A chain that outlasts BARRIER_LIMIT therefore gets its core stopped at the barrier and set self-repair failed, and the chain is aborted. A self-test or rebinding that the host started through REPAIR_CTRL and that still runs when boot starts keeps its core's self-test unit or engine, and that core's local phase starts only when the run has ended. While boot runs, such a run has no more than the rights of its core's local phase, so a write of a rebinding to the program TCM or its marks is refused and ends the rebinding with REBIND_ERROR. A run that outlasts BARRIER_LIMIT gets its core stopped at the barrier and set self-repair failed as a chain does, but it is not aborted. Software should let its chains and REPAIR_CTRL runs end before it sets CTRL.BOOT or CTRL.FETCH.
 
-Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. A boot that assigns no task raises neither bit 2 nor source 18. The boot that ends at once on a bad task table is described under Task table above.
+Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. A boot that releases no task raises neither bit 2 nor source 18. The boot that ends at once on a bad task table is described under Task table above.
 
 Interrupts
 ----------

@@ -63,7 +63,7 @@ A bundle that reads a result earlier than the latency below waits in decode. Han
    * - any register write, read by JR or LOOPR
      - until the write is done: 4 after ALU, SHIFT, MUL, ACCRD and CALL results, 5 after loads
 
-Multi-cycle operation rule: a load writes its unit's register write port one cycle later than the other classes. A load-store unit that issued a load in one issue cycle cannot take an operation that writes a general register (other than a load) in the next issue cycle. The hardware holds the bundle in decode for one cycle when this happens. Back-to-back loads on one unit do not wait, because their writes are one cycle apart as well.
+Multi-cycle operation rule: a load writes its unit's register write port one cycle later than the other classes. A load-store unit that issued a load in one issue cycle cannot take an operation that writes a general register (other than a load) in the next issue cycle. The hardware holds the bundle in decode for one cycle when such an operation sits in that unit's own slot (:doc:`pipeline`). Back-to-back loads on one unit do not wait, because their writes are one cycle apart as well.
 
 Slot format
 -----------

@@ -111,7 +111,7 @@ The report registers of the core's repair block are updated one cycle after the 
 
 Detection never writes the fault map. A mismatch cannot undo the primary's write, which has already happened, so a program that needs its results correct reruns from a known point.
 
-With DUP_CTRL.HALT set, every mismatch requests a halt of the core, which the core takes as it takes CTRL.HALT, with halt reason 1 (halt request), and DUP_STATUS.HALTED is set. The request is raised in the cycle after the compare. Counting the issue cycles after the first issue cycle of the mismatching pair's bundle, the core issues in at most four of them for an ALU or SHIFT pair and in at most five for a MAC-class pair, and then halts. A bundle that is between its issue cycles at that point issues its remaining cycles first, because a bundle is never halted between its issue cycles. A mismatch that is reported while the core already drains towards a halt changes nothing but HALTED.
+With DUP_CTRL.HALT set, every mismatch requests a halt of the core, which the core takes as it takes CTRL.HALT, with halt reason 1 (halt request), or 0 when a HALT operation issues first, and DUP_STATUS.HALTED is set. The request is raised in the cycle after the compare. Counting the issue cycles after the first issue cycle of the mismatching pair's bundle, the core issues in at most four of them for an ALU or SHIFT pair and in at most five for a MAC-class pair, and then halts. A bundle that is between its issue cycles at that point issues its remaining cycles first, because a bundle is never halted between its issue cycles. A mismatch that is reported while the core already drains towards a halt changes nothing but HALTED.
 
 Recovery
 ~~~~~~~~
@@ -370,7 +370,7 @@ Global phase
 The master's transfer controller and engine do the work, and other cores stay halted.
 
 1. Foreign repair, for each task whose core's guard declined, in task order. If a class that the task requires is not healthy on that core, the core is set self-repair failed and the task goes to step 2. Otherwise the master loads the task's images into that core and rebinds its program with that core's fault map, and the core becomes self-repair done.
-2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. A core that was stopped at the barrier or lost the master role is neither a spare nor a swap partner, and when such a core is the failed one, its task goes to a spare only. A step in which a revoked master was already the spare or the swap partner is finished with it in that role by the next master. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
+2. Task rebinding, for each task whose core is self-repair failed, in task order. The new host is the lowest-numbered spare core (no task, DIAG_DONE set, every required class healthy, and not self-repair failed, so a core whose own task moved away never becomes a spare). Otherwise it is the lowest-numbered swap partner: a core in state self-repair done whose task the failed core can host (failed core with DIAG_DONE set and every class of that task healthy) and which can host this task. A core that was stopped at the barrier or lost the master role is chosen as neither a spare nor a swap partner, and when such a core is the failed one, its task goes to a spare only. A step in which a revoked master was already the spare or the swap partner is finished with it in that role by the next master. The master loads the moved images into their new cores and rebinds each for the core that will run it, and only then writes the remap entries. A task with no host is marked unassigned.
 
 TASK_STATE records each task's progress (program loaded, data loaded, rebound, released). A master that makes no progress for WATCHDOG_LIMIT cycles, or whose transfer or engine reports an error, loses its privilege and the master role, and the next candidate is elected. The new master redoes each unfinished step from the external images, the program load included, and both tasks of an unfinished swap. When no candidate is left, the remaining tasks are marked unassigned.
 

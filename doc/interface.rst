@@ -604,7 +604,7 @@ Boot starts in the first cycle after reset release when ``boot_auto`` is high, o
 
 The coordinator then runs the local phase, barrier, election, global phase and release of :doc:`repair`. In the local phase each core's own transfer controller copies its task's program image to bundle 0 onwards of its program TCM and the data image to DATA_DST in its data TCM. Boot waits for the data TCM initialisation after reset. Cores without a task stay halted in state idle. A chain that the host started and that still runs when boot starts keeps its core's repair port, and responses return in order per initiator, so that core's guard and image loads wait behind the chain. A chain that outlasts BARRIER_LIMIT therefore gets its core stopped at the barrier and set self-repair failed, and the chain is aborted. A self-test or rebinding that the host started through REPAIR_CTRL and that still runs when boot starts keeps its core's self-test unit or engine, and that core's local phase starts only when the run has ended. While boot runs, such a run has no more than the rights of its core's local phase, so a write of a rebinding to the program TCM or its marks is refused and ends the rebinding with REBIND_ERROR. A run that outlasts BARRIER_LIMIT gets its core stopped at the barrier and set self-repair failed as a chain does, but it is not aborted. Software should let its chains and REPAIR_CTRL runs end before it sets CTRL.BOOT or CTRL.FETCH.
 
-Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, its task's bit in STATUS.TASKS_ENDED is set, and when every assigned task has ended, IRQ_STATUS bit 2. A boot that releases no task raises neither bit 2 nor source 18. The boot that ends at once on a bad task table is described under Task table above.
+Boot ends when every task's core has been released or the task has been marked unassigned. STATUS.BUSY is then cleared, STATUS.DONE and IRQ_STATUS bit 0 are set, and BOOT_CYCLES holds the cycle count. A failed transfer of the coordinator makes its core self-repair failed, and its task is rebound to another core. The error of a chain that the host started does not fail the core, and the coordinator's later transfers on that controller replace its STATUS. If a task ends up unassigned, STATUS.ERROR and IRQ_STATUS bit 1 are set too, and that task's core stays halted. When a core halts, the bit in STATUS.TASKS_ENDED of the task that boot placed on it is set, whatever the host writes to REMAP afterwards, and when every assigned task has ended, IRQ_STATUS bit 2. A boot that releases no task raises neither bit 2 nor source 18. The boot that ends at once on a bad task table is described under Task table above.
 
 Interrupts
 ----------
@@ -807,13 +807,13 @@ MEM_READ and MEM_WRITE go through the crossbar as the debug initiator (AXI ID 17
 Clocks and resets
 -----------------
 
-``clk`` runs the whole cluster except the TAP and the TCK side of the debug crossing, which run on ``jtag_tck``. The two clocks have no phase or frequency relation. The fastest supported TCK has a period of 10 ns, which is four ``clk`` periods at 400 MHz. The crossing itself sets no ratio between the clocks: the request, acknowledge and ready levels of its four-phase handshake each pass a two-register synchroniser, and the command and result words stay unchanged until the far side has taken them, so it works with TCK faster or slower than ``clk``. The limit comes from the timing of the TCK domain against the probe's delays, which the cluster constraints (``syn/pg_cluster.sdc``) give.
+``clk`` runs the whole cluster except the TAP and the TCK side of the debug crossing, which run on ``jtag_tck``. The two clocks have no phase or frequency relation. The fastest supported TCK has a period of 10 ns, which is four ``clk`` periods at 400 MHz. The crossing itself sets no ratio between the clocks: the request, acknowledge and ready levels of its four-phase handshake each pass a two-register synchroniser, and the command and result words stay unchanged until the far side has taken them, so it works with TCK faster or slower than ``clk``. The limit comes from the timing of the TCK domain against the probe's delays, which the cluster constraints (``syn/pg_cluster.sdc``) give. The far side takes the command or result words at its first edge that sees the synchronised request or acknowledge, so each word group must reach it within one period of the capturing clock, a bound that the constraints also set.
 
 ``rst_n`` resets the whole ``clk`` domain. While it is asserted, no port accepts a transfer: the AXI4-Lite ready signals are low, and the AXI4 manager drives no valid and accepts no response. The testbench resets its AXI partners with it, because the cluster neither completes nor expects a transfer begun before the reset. The ready signals stay low in the first cycle after release and rise in the second, so a request presented in the first cycle is accepted one cycle later. The data TCMs are then initialised (:doc:`memory`), and accesses to them wait until that is done. Program TCMs and their marks keep their contents. The TAP keeps its state.
 
 ``jtag_trst_n`` resets only the TAP (to Test-Logic-Reset) and the debug clock-domain crossing, and does not disturb the cores or any ``clk`` port. A debug command in flight is aborted: a memory access already offered to the crossbar still completes at its target, but the clock side discards the responses still owed to it and answers BUSY until none remain. A register access already sent to a core is finished in the same way. A core halt request already delivered stays in effect. A Test-Logic-Reset entered through ``jtag_tms`` alone aborts nothing, and the command's result is captured by the next scan of DEBUG.
 
-A reset of ``rst_n`` alone aborts a running command too, and the capture reports BUSY until ``rst_n`` is released and the clock side is idle. The aborted command then ends with ERROR, and whatever it did before the reset stays done. A command that had already finished when ``rst_n`` was asserted keeps its result, which the clock side acknowledges again after the release if the request is still up. The clock side remembers such a result across ``rst_n`` and forgets it at ``jtag_trst_n``, which it sees through a two-register synchroniser, so at power-up ``jtag_trst_n`` must be asserted for at least two ``clk`` cycles. A command that reaches the clock side while ``rst_n`` is asserted is aborted in the same way. Breakpoints and debug halt requests are cleared by ``rst_n``.
+A reset of ``rst_n`` alone aborts a running command too, and the capture reports BUSY until ``rst_n`` is released and the clock side is idle. The aborted command then ends with ERROR, and whatever it did before the reset stays done. A command that had already finished when ``rst_n`` was asserted keeps its result, which the clock side acknowledges again after the release if the request is still up. The clock side remembers such a result across ``rst_n`` and forgets it at ``jtag_trst_n``, which it sees through a two-register synchroniser, so at power-up ``jtag_trst_n`` must be asserted for at least two ``clk`` cycles while ``clk`` runs. A command that reaches the clock side while ``rst_n`` is asserted is aborted in the same way. Breakpoints and debug halt requests are cleared by ``rst_n``.
 
 Where requests meet
 -------------------

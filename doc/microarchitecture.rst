@@ -668,7 +668,7 @@ Interrupt ports of ``pg_core``
      - 5
      - the source taken
 
-The core decides in ID, in a cycle where ``irq_valid`` is high and the boundary is eligible, and writes EPC, CAUSE and its interrupt mask in that cycle's edge. ``pg_irq`` clears the pending bit of ``irq_take_source`` in the cycle it sees ``irq_take`` and offers the next source no later than two cycles after that. The mask keeps a stale offer from being taken in between, because it is set from the take until a RETI takes effect, at least five cycles later. An assertion in the interrupt checker fails when a core takes a source that was not pending when it was offered.
+The core registers the offer at its input and decides at an eligible boundary in ID from the registered copy, so ``irq_take`` and ``irq_take_source`` in cycle *t+2* name the source offered in cycle *t*. :doc:`pipeline` (Exceptions, interrupts and halts) gives the cycles in which EPC, CAUSE and the interrupt mask are written. ``pg_irq`` clears the pending bit of ``irq_take_source`` in the cycle it sees ``irq_take`` and offers the next source no later than two cycles after that. The mask keeps a stale offer from being taken in between, because it is set from the take until a RETI takes effect, at least five cycles later. An assertion in the interrupt checker fails when a core takes a source that was not pending when it was offered.
 
 Interrupt controller
 ~~~~~~~~~~~~~~~~~~~~
@@ -704,7 +704,7 @@ The cluster events reach ``pg_irq`` as one-cycle pulses:
      - ``event_done``, ``event_error`` with ``chain_mode``
      - transfer controller of each core. ``chain_mode`` is high from the start of a descriptor chain until the next direct request, so it still names the run that ended in the cycle of its event
 
-The bound checker ``pg_irq_checker`` compares the pending bits every cycle with the events, takes and host clears of the cycle before, and checks each offer against the pending bits and routes of the two cycles before it, the offer of the best eligible source once the routes and eligible sources have held for three cycles, that no source is offered again two cycles after its take without a new event, that no source is taken twice for one event, and that a core takes only the source it was offered.
+The bound checker ``pg_irq_checker`` compares the pending bits every cycle with the events, takes and host clears of the cycle before, and checks each offer against the pending bits and routes of the two cycles before it, the offer of the best eligible source once the routes and eligible sources have held for three cycles, that no source is offered again two cycles after its take without a new event, that no source is taken twice for one event, and that a core takes only the source that ``irq_valid`` and ``irq_source`` offered it two cycles before the take.
 
 Debug ports of ``pg_core``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -763,4 +763,4 @@ Debug ports of ``pg_core``
 
 ``pg_core`` passes spaces 0 to 3 to ``pg_exec`` and answers space 4 from the front end. ``pg_exec`` has the port ``dbg_valid``, ``dbg_write``, ``dbg_space`` (2 bits, spaces 0 to 3), ``dbg_index``, ``dbg_wdata`` and ``dbg_rdata``, where ``dbg_rdata`` is registered and valid in the cycle after ``dbg_valid``, and a write takes effect at the edge that ends the ``dbg_valid`` cycle. It reads general registers through the control read port and accumulators through unit 0's accumulator read index, and writes through unit 0's write ports, which are idle while the core is halted.
 
-The debug module keeps the breakpoint registers and delivers commands to the cores. Its crossbar initiator is port ``2*NUM_CORES+1`` with the AXI ID 17. The two clock domains meet in a four-phase handshake whose request and acknowledge pass through two-register synchronizers (``pg_sync`` on the ``clk`` side, ``pg_sync_async_reset`` on the TCK side, which ``jtag_trst_n`` resets asynchronously), and whose command and result registers hold still while the other side samples them.
+The debug module keeps the breakpoint registers and delivers commands to the cores. Its crossbar initiator is port ``2*NUM_CORES+1`` with the AXI ID 17. The two clock domains meet in a four-phase handshake whose request and acknowledge pass through two-register synchronizers (``pg_sync`` on the ``clk`` side, ``pg_sync_async_reset`` on the TCK side, which ``jtag_trst_n`` resets asynchronously), and whose command and result registers hold still while the other side samples them. The result registers have no reset. A posted flag marks a result written for the request that is still up, and ``rst_n`` leaves the flag unchanged, so when the clock side leaves ``rst_n`` with that request still up it acknowledges the result again instead of writing ERROR over it. ``jtag_trst_n`` clears the flag through a plain two-register synchronizer on ``clk`` (``pg_sync``), which ``rst_n`` does not reset. Each side takes the other's command or result words at its first edge that sees the synchronized request or acknowledge, so the constraints bound the delay of each word group to one period of its capturing clock.

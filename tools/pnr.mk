@@ -112,7 +112,7 @@ pnr-equiv-$(1): $(if $(filter $(1),$(EQ_HINTS)),$(EQ_STAGES_BUILD)/syn/$(1).v)
 	  "golden_x: dont_care" \
 	  "coarse_cells: true" \
 	  "clock: [$(EQ_CLOCKS_$(1))]" \
-	  "$(EQ_EXTRA_$(1))" \
+	  $(EQ_EXTRA_$(1)) \
 	  "threads: $(EQ_JOBS)" \
 	  "budget_wall_s: $(EQ_WALL)" \
 	  "report_json: 'report.json'" \
@@ -125,6 +125,9 @@ endef
 comma := ,
 EQ_CLOCKS_pg_core := 'clk'
 EQ_CLOCKS_pg_cluster := 'clk', 'jtag_tck'
-# two clocks: the glitch and crossing guards are off, so the TAP crossing is not judged here
-EQ_EXTRA_pg_cluster := control_rule: off
+# two clocks: the glitch and crossing guards are off, so the TAP crossing is not judged here.
+# The cluster is compared from the reset of both domains: the debug crossing's posted flag
+# is cleared only by jtag_trst_n through an unreset synchronizer, and from a free power-up
+# state eqcheck gave no answer (exit 2 after 25 minutes, no relation between the registers).
+EQ_EXTRA_pg_cluster := "control_rule: off" "reset: {jtag_trst_n: 0, rst_n: 0}" "reset_cycles: 4"
 $(foreach block,$(PNR_BLOCKS),$(eval $(call eq_block,$(block))))

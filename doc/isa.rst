@@ -181,7 +181,7 @@ Register-form functions: 0 ADD, 1 SUB (``ra - rb``), 2 AND, 3 OR, 4 XOR, 5 ANDN 
 
 Compare conditions: 0 EQ, 1 NE, 2 LT, 3 GE (signed), 4 LTU, 5 GEU (unsigned). Conditions 6 and 7 are illegal. For CMP and CMPI, ``rd`` is not a register and is not checked against NUM_REGS.
 
-Special registers read by MFSR, indexed by the 6-bit ``ra`` field: 0 core index, 1 task index of the core (from the remap table), 2 EPC, 3 CAUSE, 4 low 32 bits of the core's cycle counter (CYCLES in the core's register block). Other indices read as zero. The task index is the lowest *t* below NUM_TASKS whose REMAP_t names the core, or 0 when none does, and it lags a change of REMAP or NUM_TASKS by one cycle. Like every operand, the value is that of the bundle's first issue cycle, also when a split delays the MFSR to a later issue cycle, so two MFSR of CYCLE in one bundle return the same count. For MFSR the ``ra`` field is not a register and is not checked against NUM_REGS.
+Special registers read by MFSR, indexed by the 6-bit ``ra`` field: 0 core index, 1 task index of the core (from the remap table), 2 EPC, 3 CAUSE, 4 low 32 bits of the core's cycle counter (CYCLES in the core's register block). Other indices read as zero. The task index is the lowest *t* below NUM_TASKS whose REMAP_t names the core, or 0 when none does (interrupt routes read REMAP_t for every *t* below NUM_CORES, :doc:`interface`), and it lags a change of REMAP or NUM_TASKS by one cycle. Like every operand, the value is that of the bundle's first issue cycle, also when a split delays the MFSR to a later issue cycle, so two MFSR of CYCLE in one bundle return the same count. For MFSR the ``ra`` field is not a register and is not checked against NUM_REGS.
 
 SHIFT class (2)
 ---------------

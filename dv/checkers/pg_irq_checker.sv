@@ -182,7 +182,7 @@ module pg_irq_checker #(
 
   // a source is taken once for each time it is set, also across a remap
   assert property (@(posedge clk) disable iff (!rst_n) (take_clear & taken) == '0)
-  else $error("interrupts: sources 0x%08h taken twice for one event", take_clear & taken);
+  else $error("interrupts: sources 0x%08h taken twice for one event", $sampled(take_clear & taken));
 
   for (genvar gk = 0; gk < NUM_CORES; gk++) begin : g_core
     // an offer names a source that was pending, enabled and routed to this running core

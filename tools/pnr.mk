@@ -100,7 +100,7 @@ pnr-equiv-$(1): $(if $(filter $(1),$(EQ_HINTS)),$(EQ_STAGES_BUILD)/syn/$(1).v)
 	  $(EQ_PARAMS_$(1)) -D PG_ASAP7_MACROS --findings $(BUILD)/eq/$(1)/ref.findings \
 	  -f $(EQ_FILES_$(1)) -o $(BUILD)/eq/$(1)/in/ref.v > $(BUILD)/eq/$(1)/ref.log 2>&1 \
 	  || { tail -20 $(BUILD)/eq/$(1)/ref.log; exit 1; }
-	cp $(call pnr_results,$(1))/6_final.v $(BUILD)/eq/$(1)/in/net.v
+	cp $(call pnr_results,$(1))/$(if $(filter $(1),$(EQ_TWO_STEP)),1_2_yosys.v,6_final.v) $(BUILD)/eq/$(1)/in/net.v
 	printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -120,6 +120,30 @@ pnr-equiv-$(1): $(if $(filter $(1),$(EQ_HINTS)),$(EQ_STAGES_BUILD)/syn/$(1).v)
 	  $(if $(filter $(1),$(EQ_HINTS)),"hints: ['in/stages']") > $(BUILD)/eq/$(1)/job.yaml
 	cd $(BUILD)/eq/$(1) && /usr/bin/time -f 'elapsed %e s' eqcheck --config job.yaml > result.txt 2>&1; \
 	  status=$$$$?; tail -5 result.txt; echo "equivalence $(1): exit $$$$status"; exit $$$$status
+	$(if $(filter $(1),$(EQ_TWO_STEP)),$(call eq_route_step,$(1)))
+endef
+
+# second step of a block proved in two: the netlist that was laid out against the routed one
+define eq_route_step
+rm -rf $(BUILD)/eq/$(1)/route && mkdir -p $(BUILD)/eq/$(1)/route/in
+	cp $(call pnr_results,$(1))/1_2_yosys.v $(BUILD)/eq/$(1)/route/in/syn.v
+	cp $(call pnr_results,$(1))/6_final.v $(BUILD)/eq/$(1)/route/in/net.v
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - 'in/syn.v'" \
+	  "  - 'in/net.v'" \
+	  "verilog_design1_top: '$(1)'" \
+	  "verilog_design2_top: '$(1)'" \
+	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(ASAP7_SLOW_LIBS),'$(l)'))]" \
+	  "mode: replace" \
+	  "clock: [$(EQ_CLOCKS_$(1))]" \
+	  $(EQ_EXTRA_$(1)) \
+	  "threads: $(EQ_JOBS)" \
+	  "budget_wall_s: $(EQ_WALL)" \
+	  "report_json: 'report.json'" \
+	  "log_file: 'eqcheck.log'" > $(BUILD)/eq/$(1)/route/job.yaml
+	cd $(BUILD)/eq/$(1)/route && /usr/bin/time -f 'elapsed %e s' eqcheck --config job.yaml > result.txt 2>&1; \
+	  status=$$$$?; tail -5 result.txt; echo "equivalence $(1), routed against laid-out netlist: exit $$$$status"; exit $$$$status
 endef
 
 comma := ,
@@ -129,5 +153,9 @@ EQ_CLOCKS_pg_cluster := 'clk', 'jtag_tck'
 # The cluster is compared from the reset of both domains: the debug crossing's posted flag
 # is cleared only by jtag_trst_n through an unreset synchronizer, and from a free power-up
 # state eqcheck gave no answer (exit 2 after 25 minutes, no relation between the registers).
+# From the reset the routed netlist against the RTL still got no answer within an hour, so the
+# cluster is proved in two steps: the RTL against the netlist that was laid out, then that
+# netlist against the routed one.
+EQ_TWO_STEP := pg_cluster
 EQ_EXTRA_pg_cluster := "control_rule: off" "reset: {jtag_trst_n: 0, rst_n: 0}" "reset_cycles: 4"
 $(foreach block,$(PNR_BLOCKS),$(eval $(call eq_block,$(block))))

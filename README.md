@@ -146,7 +146,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 |---|---|---|---|
 | CI's top-level runs in the simulator, fresh clone of revision 5b91882, whose RTL and tests are today's | 166 of 166 pass, no listed known failure | all | `make test` |
 | unit testbench runs, same run | 34 of 34 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 5b91882 with an empty HOME | on four cores of a machine loaded by two layouts and regression runs: 2 hours 42 minutes. Every step passed but one coverage run, `debug_rst_n_result` at the minimal build, which the 30-minute limit of a run stopped. That run has left the coverage list since, and its cover point is listed (Known issues). CI_TIME_NOTE | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 5b91882 with an empty HOME | on four cores of a machine loaded by two layouts and regression runs: 2 hours 42 minutes. Every step passed but one coverage run, `debug_rst_n_result` at the minimal build, which the 30-minute limit of a run stopped. That run has left the coverage list since, and its cover point is listed (Known issues). | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
 | line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (30 top-level runs, duplicated execution among them), the heterogeneous build (7 runs, operator faults only) and 12 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points), merged again without the stopped run; the default build measured outside CI before duplicated execution (Known issues), the maximal build not measured | lines 97.1% (1,254 of 1,292), branches 96.0% (1,650 of 1,718). 133 of 140 cover points reached, the other 7 listed in `dv/known_failures.txt` with their reasons. Per build: minimal 92.8% and 88.5%, heterogeneous 86.5% and 83.2%, unit runs 91.1% and 83.9% | 90% each over the four builds, every cover point | `make coverage` |
 | mutants (96 one-line faults in 20 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 79 killed, 17 proved equivalent from a common free start at reduced sizes or with submodules cut out, none waived. The 16 rows on the lines of duplicated execution (M95 to M110): 12 killed (by `unit-dup-1`, `unit-pair-1`, `lsu_mac_bundle1` and `dup_reset`), 4 proved (M101 and M105 on `pg_dup_compare`, M103 on `pg_core` with the front end, execution, self-test and load-store unit cut out, M109 on `pg_repair_regs`) | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 82 runs of `make formal` passed in the same CI run | all proved | `make formal` |

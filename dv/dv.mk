@@ -6,7 +6,9 @@ DV_TB_F := dv/tb/tb.f
 DV_REMOTE_F := dv/tb/tb_remote.f
 DV_KNOWN := dv/known_failures.txt
 DV_TOP := tb_top
-DV_TIMEOUT ?= 1800
+# a run's wall-clock guard, far above the longest run (dup_random at the maximal build, about 7
+# minutes alone), so that a loaded machine does not stop it; the cycle watchdog of each test is the check
+DV_TIMEOUT ?= 3600
 # compiled models, one per configuration, loaded by every run of that configuration
 DV_MODELS ?= $(DV_BUILD)/models
 
@@ -93,9 +95,12 @@ dv-force:
 # the summary can weigh each failure against the known-failures list
 $(DV_BUILD)/sim/%.result: dv-force
 	@mkdir -p $(@D)
-	@if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster),$(DV_MODELS)) \
-	  > $(basename $@).log 2>&1; then echo pass > $@; else echo fail > $@; fi
-	@echo "$(*F) $(*D): $$(cat $@), $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
+	@start=$$(date +%s); \
+	if timeout $(DV_TIMEOUT) $(call sim_run,$(DV_TB_F) $(DV_RTL_F),$(DV_TOP),$(call dv_seed,$(*F)),$(call dv_plusargs,$(*F),$(*D)),$(if $(filter $(*F),$(DV_RANDOM_INIT)),pg_cluster),$(DV_MODELS)) \
+	  > $(basename $@).log 2>&1; then echo pass > $@; \
+	else status=$$?; echo fail > $@; \
+	  echo "run: exit status $$status after $$(($$(date +%s) - start)) s (124: stopped at the $(DV_TIMEOUT) s limit)" >> $(basename $@).log; fi; \
+	echo "$(*F) $(*D): $$(cat $@) in $$(($$(date +%s) - start)) s, $$(grep -E '^[0-9]+ passed' $(basename $@).log | tail -n 1)"
 
 # jtag_openocd runs the simulation with OpenOCD beside it (dv/tb/pg_openocd_run.sh); the
 # more specific pattern takes these results from the rule above
@@ -138,7 +143,8 @@ define dv_summary
 	  elif [ -n "$$reason" ]; then \
 	    known=$$((known + 1)); echo "KNOWN FAILURE $$name: $$reason"; \
 	  else \
-	    unexpected=$$((unexpected + 1)); echo "FAIL $$name, log $${result%.result}.log"; \
+	    unexpected=$$((unexpected + 1)); echo "FAIL $$name, log $${result%.result}.log, its last lines:"; \
+	    tail -n 15 $${result%.result}.log 2>/dev/null | sed 's/^/  | /'; \
 	  fi; \
 	done; \
 	echo "$(2): $$passed runs passed, $$known known failures, $$unexpected unexpected failures, $$fixed listed runs passed"; \

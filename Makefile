@@ -29,8 +29,9 @@ test: unit
 
 all: lint elab test
 
-# the longest jobs start first, so that make's scheduler leaves none of them to the end
-ci: tools-check lint-maximal $(MUTANT_CI_LONG) lint elab test coverage formal mutants-proof-check mutants-ci
+# the longest jobs start first, so that make's scheduler leaves none of them to the end: the coverage
+# builds, whose runs wait for them, and the mutant proofs
+ci: tools-check lint-maximal coverage-build $(MUTANT_CI_LONG) lint elab test coverage formal mutants-proof-check mutants-ci
 
 lint: $(addprefix lint-,$(CONFIGS)) lint-macro
 

@@ -12,7 +12,8 @@ FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),
   $(addprefix capability_,$(FORMAL_CAPABILITY)) $(addprefix engine_,$(FORMAL_ENGINE)) \
   $(addprefix xbar_,$(FORMAL_XBAR)) $(addprefix firewall_,$(FORMAL_FIREWALL)) \
   $(addprefix debug_,$(FORMAL_DEBUG)) $(addprefix dup_,$(FORMAL_DUP))
-FORMAL_TIMEOUT ?= 900
+# debug_once, the longest, takes about 4 minutes alone and took 11 on a loaded machine
+FORMAL_TIMEOUT ?= 1800
 # the debug crossing's covers need 80 steps and over six minutes of CPU time, so they run
 # alone, as make formal-debug_cover
 

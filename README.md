@@ -219,7 +219,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | layout targets | the layout targets take BUILD as a path relative to the checkout, because the flow's include prefixes the current folder, and after a stage that the machine's out-of-memory handler killed a second call can find the stage's old log and skip the stage, so its log must be removed by hand |
 | CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit. The tree since then adds duplicated execution (22 top-level runs, three unit runs, five coverage runs, 21 proofs and 16 mutant rows) and ten top-level runs, and no two-core run of it was timed. A model of make's two-slot schedule built from measured part times estimated about 89 minutes for the tree with duplicated execution. The runs on revision 5b91882 were made on a machine loaded by other jobs and say nothing of the two-core time (Measured results). The ten-minute aim is missed |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
-| cover points not reached | 7 of 140 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`): a posted debug result acknowledged again after rst_n, which `debug_rst_n_result` gives in the simulator but whose coverage run did not end within the 30-minute limit of a run, a duplicate pick refused for a faulty forwarding path, which `dup_fault_random` reaches at the heterogeneous build in the simulator while that build's coverage runs plant operator faults only, and five of the release. A full crossbar route FIFO, which the crossbar unit run reaches with some random initial states only, is listed too and was reached in the CI run on revision 5b91882. The five of the release are an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (`random1` reaches it at the default build, which CI's coverage does not build) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
+| cover points not reached | 7 of 140 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`): a posted debug result acknowledged again after rst_n, which `debug_rst_n_result` gives in the simulator but whose coverage run was stopped after 30 minutes without an end, too long for CI, a duplicate pick refused for a faulty forwarding path, which `dup_fault_random` reaches at the heterogeneous build in the simulator while that build's coverage runs plant operator faults only, and five of the release. A full crossbar route FIFO, which the crossbar unit run reaches with some random initial states only, is listed too and was reached in the CI run on revision 5b91882. The five of the release are an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (`random1` reaches it at the default build, which CI's coverage does not build) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains and repair runs at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains and REPAIR_CTRL runs end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event. The starts of a known-answer check, a host self-test and a host rebinding are not checked against a busy engine or self-test unit, which ignore a start while busy. The engine of a master that lost its role can still be draining when a later boot or a host REPAIR_CTRL.REBIND starts that core's engine. This was reasoned about and judged unreachable for a boot, but is neither proved nor tested; where it happens, the start is lost and the core is stopped at the barrier or its run never ends |
 | debug commands beside a host self-test | RESUME, STEP, REG_READ and REG_WRITE of the debug port need the core halted with no boot running, but are not refused while a self-test or rebinding that the host started through REPAIR_CTRL runs on that core, as CTRL.START is (`doc/interface.rst`). A probe can so start a core whose issue packet the self-test unit drives, or write a register that the self-test writes. Found by reading the design; no test exercises it |

@@ -83,8 +83,8 @@ The first feature after release 1.0 finds faults that appear in the field while 
 | cycles added by duplication | none: every kernel fault-free and after engine repair under a mapped fault, and the random and random-fault programs at the four builds, give the same CYCLES, BUNDLES, issue cycles, register writes and AXI writes with duplication on and off, and DUP_PAIRS equal to the duplication checker's count from the rule | `make test-dup_zero_cycles-default`, `make test-dup_random-CONFIG`, `make test-dup_fault_random-CONFIG` |
 | field faults found | a stuck ALU, shifter or MAC on the primary's or the duplicate's unit, a stuck read-port mux and a stuck result or write-back path into the duplicate's unit: each reported with MISMATCH, one event, DUP_RECORD naming the bundle, both units and the operator (for example bundle 16, ALU of unit 0 copied on unit 1), DUP_SUSPECT naming the two operators, and the fault map untouched | `make test-dup_field_operator-default`, `make test-dup_field_paths-default` |
 | halt on mismatch | halt reason 1 and HALTED after exactly four further issue cycles for an ALU pair and five for a MAC pair | `make test-dup_halt_bound-default` |
-| design-review cases DD-1 to DD-5, recovery | the two-bundle loop detected within NUM_UNITS epochs, the FIR loop copied, one interrupt for a permanent fault, recovery by a new boot with the task moved, no report lost to a host clear, recovery by self-test and rebinding | `make test-dup_dd1_rotation-default` and the runs of `doc/design_review.rst` |
-| timing and layout | core and cluster synthesis and the layouts of the core, the minimal cluster and the whole default cluster without negative slack, the routed core and minimal cluster proved equal to their RTL, the synthesized cluster passing the smoke and reset checks (Measured results) | `make synth-core`, `make synth`, `make pnr-pg_core`, `make pnr-equiv-pg_core`, `make gate-smoke`, `make gate-reset` |
+| design-review cases DD-1 to DD-5, recovery | the two-bundle loop detected within NUM_UNITS epochs, the FIR loop copied, one interrupt for a permanent fault, recovery by a new boot with the task moved, no report lost to a host clear, recovery by self-test and rebinding | `make test-dup_dd1_rotation-default`, `make test-dup_dd2_fir-default`, `make test-dup_dd3_irq_once-default`, `make test-dup_dd4_new_boot-hetero`, `make test-dup_dd5_clear_race-default`, `make test-dup_recovery-default` |
+| timing and layout | core and cluster synthesis and the layouts of the core, the minimal cluster and the whole default cluster without negative slack, the routed core and minimal cluster proved equal to their RTL, the synthesized cluster passing the smoke and reset checks (Measured results) | `make synth-core`, `make synth`, `make pnr-pg_core`, `make pnr-equiv-pg_core`, `make pnr-pg_cluster` (with `PNR_CLUSTER_BUILD=default` for the whole cluster), `make pnr-equiv-pg_cluster`, `make gate-smoke`, `make gate-reset` |
 
 Kernels with duplicated execution (`make perf`, `build/perf/duplication.md`, measured on revision 938b383, whose core RTL is today's, with this perf target; the cluster has changed since only in the coordinator, the debug crossing and the interrupt controller, and the kernel target runs of CI check the fault-free counts on today's RTL): cycles with duplication off and on, fault-free and under the worst single operator fault after engine repair, and the compared pairs (DUP_PAIRS) against the ALU, SHIFT and MAC-class operations that the image issues, counted by walking the program with its loops. No case adds a cycle or mismatches.
 
@@ -156,7 +156,7 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 | firewall rights (program TCM, FMAP, KEY and defect record written only with their right, no register write from a load-store port) | proved by PDR for all six initiators at two cores | all proved | `make formal` |
 | debug crossing (one result per request with its own OP, at most one memory access, the result words held from the acknowledge until the request falls with rst_n asserted at any clk edge, progress bounds on each side) | proved by PDR with TCK from twice as fast as clk to twelve times slower, bounds proved per side | all proved | `make formal` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES, revision 5b91882 | 17,480 cycles | none by itself | `make test-boot_cycles-default` |
-| self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,718 cycles, 53 of them top-off patterns (10,062 at 2 units, 14,046 at 8) | within the boot-repair budget | `make unit-selftest-1` |
+| self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,718 cycles, 53 of them top-off patterns (10,062 at 2 units, 14,046 at 8) | within the boot-repair budget | `make unit-selftest-1`, `make unit-selftest2-1`, `make unit-selftest8-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns (only exactly that operator's fault-map bit set counts) | 14,231 of 14,283 (99.64%): ALU 99.62%, shifter 99.55%, MAC 99.68%, 117 of them by the top-off patterns. The 52 missed are proved by SAT to show under no legal encoding, and the netlists have no tied cell input and no gate without an output | 98% | `make diagnosis` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 929-bundle images (900 of them random bundles), BOOT_CYCLES from reset release | 31,959 cycles with 4 cores, 40,247 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | engine, 1024-bundle image with one multiplier fault, default mix of each unit count | 6,602 to 6,701 cycles at two to eight units (6,672 at six, 6,608 at eight) | under 16,000 at six units | `make unit-engine` |
@@ -229,5 +229,5 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 11,499 hold buffers (8,801 inserted after the clock tree and 2,698 in the repair after global routing, 7.8% of its cells, revision d5a5743), and the minimal cluster's 3,820 (2,846 and 974, 3.1%, revision 728547d) (`make pnr-report`). The whole default cluster carries 41,369 (32,835 and 8,534, 4.8%) with its 35 ps margin (revision 728547d, `pnr/pg_cluster/default.mk`) |
 | tests of rules the specification states | no test reads STATE after reset, whose reset value the specification gives as 0x20 (`debug_bringup` compares only its halted bit with the debug port). After a bundle that is illegal for the target core the specification leaves the engine's choice free for three bundles, and the engine testbench checks the five bundles after it against the permutation and capability rules alone, so bundles four and five are not checked against the forwarding rule. One take per event when a remap moves an offered interrupt to another core is checked by the interrupt unit runs `unit-irq-1` and `unit-irq8-1` only: no top-level test moves an offered source. `debug_rst_n_result` and `irq_retake_offer` are directed sweeps that give the same runs on every seed. `core_debug` places a breakpoint at a random offset from the bundle that issues, so a seed whose offsets are all 0 never stops at a breakpoint (seeds 102, 104 and 202 are listed) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
-| interrupts behind chained branches | an interrupt is taken only at a bundle boundary that is not directly after a branch or its first delay slot (`doc/isa.rst`), so a loop whose taken branches sit in each other's delay slots is never interrupted, and no time limit bounds the wait. Seed 104 of `irq_precise` in `make sweep` draws such a loop and is listed in `dv/known_failures.txt`, with the other four sweep seeds whose random programs cannot give the event their test waits for |
+| interrupts behind chained branches | an interrupt is taken only at a bundle boundary that is not directly after a branch or its first delay slot (`doc/isa.rst`), so a loop whose taken branches sit in each other's delay slots is never interrupted, and no time limit bounds the wait. Seed 104 of `irq_precise` in `make sweep` draws such a loop and is listed in `dv/known_failures.txt`, with the other six sweep seeds whose random programs cannot give the event their test waits for |
 | RAM macro branch at larger builds | CI simulates the macro branch of the RAM wrapper at the minimal build (one core, two units), whose program TCM words are 64 bits. The program TCM of six units (192-bit words on 256-bit macros) and of eight units was simulated on the macro models once, outside the make targets, by `smoke`, `isa_mem`, `bank`, `ecc` and `ptcm_span` at one core with eight units and at four cores with six units, and all passed. No make target runs those builds |

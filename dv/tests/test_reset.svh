@@ -1,3 +1,5 @@
+  localparam bit [31:0] RESET_CORE_STATE = 32'h20;
+
   // a program long enough to be caught while it loads, and one that keeps storing while it runs
   function automatic pg_program build_reset(int core);
     pg_program prog;
@@ -17,9 +19,20 @@
     return prog;
   endfunction
 
+  // every core halted in state startup, as after any reset that starts no boot
+  task automatic expect_startup_states(string when);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      bit [31:0] state;
+      reg_read(core_reg(core, `PG_CORE_STATE), state);
+      check(state == RESET_CORE_STATE, $sformatf("core %0d STATE %s: 0x%08h, expected 0x%08h", core, when, state,
+                                                 RESET_CORE_STATE));
+    end
+  endtask
+
   // main reset in the middle of a load and of a running program, each followed by an access
   // in the first cycle after release, and TAP resets in the middle of IDCODE shifts while the
-  // cores run. only the last boot is compared with the model
+  // cores run. only the last boot is compared with the model. the running programs are also
+  // reset once with boot_auto low, which must leave every core in state startup
   task automatic test_reset();
     bit ok;
     bit [31:0] value;
@@ -34,6 +47,12 @@
     install_tasks(TABLE_ADDR);
     u_mem.set_backpressure(70);
     u_mem.set_latency(2, 10);
+
+    // cores after a reset that starts no boot
+    boot_auto <= 1'b0;
+    reset_cluster();
+    expect_startup_states("after reset");
+
     boot_auto <= 1'b1;
     boot_table_addr <= TABLE_ADDR;
     reset_cluster();
@@ -65,6 +84,36 @@
     u_mem.clear_log();
     wait fork;
     u_host.max_delay = delay;
+
+    // reset while the programs run, with no boot after it; the STATE reads wait in reset, so the
+    // first is presented in the first cycle after release
+    wait_boot_done(ok);
+    if (!ok) return;
+    start = pg_tb_pkg::cycle;
+    while (u_mem.write_log.size() < 20 && pg_tb_pkg::cycle - start < 100000) @(posedge clk);
+    check(u_mem.write_log.size() >= 20, "programs made no external writes to reset under");
+    note($sformatf("main reset while running with boot_auto low, %0d external writes seen", u_mem.write_log.size()));
+    @(posedge clk);
+    rst_n <= 1'b0;
+    boot_auto <= 1'b0;
+    @(posedge clk);
+    u_host.max_delay = 0;
+    window_base = 32'h0;
+    fork
+      expect_startup_states("after a reset under traffic");
+    join_none
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = pg_tb_pkg::cycle + 1;
+    clear_observed();
+    u_mem.clear_log();
+    wait fork;
+    u_host.max_delay = delay;
+    boot_auto <= 1'b1;
+
+    // boot again from the host
+    reg_write(`PG_REG_BOOT_TABLE, TABLE_ADDR);
+    reg_write(`PG_REG_CTRL, 32'h2);
 
     // reset while the programs run and store to external memory; the TAP holds BYPASS across it
     wait_boot_done(ok);

@@ -42,6 +42,7 @@
   `include "test_irq_priority.svh"
   `include "test_irq_follows_task.svh"
   `include "test_irq_retake_offer.svh"
+  `include "test_irq_remap_offer.svh"
   `include "test_task_remap.svh"
   `include "test_core_debug.svh"
   `include "test_debug_common.svh"
@@ -158,6 +159,7 @@
   `PG_TEST(irq_priority)
   `PG_TEST(irq_follows_task)
   `PG_TEST(irq_retake_offer)
+  `PG_TEST(irq_remap_offer)
   `PG_TEST(boot_tasks_ended_remap)
   `PG_TEST(mfsr_task_remap)
   `PG_TEST(boot_master_cleared)

@@ -227,7 +227,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | mutants | No row is waived. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. Every proof is made at a reduced size with modules cut out, and M84 at the host's initiator only. M25's proof took from 643 s to 954 s of the 1,800 s that a proof may take, depending on the load. The proofs use the project's miter flow (Yosys, SymbiYosys and ABC) and not eqy, which the requirements name, because the miter starts both copies from one free common state, while the eqy route starts them with their unreset registers at zero, as eqy would otherwise take an unknown start value of the original copy as matching any value of the mutated one. eqy proved the twelve earlier proof rows from that zero start, and the installed equivalence checker gives no verdict for these rows (`tools/README.rst`). M61 cannot come back, because its mask was taken out of the RTL after a proof from a zero start. The miter proof of that removal reaches no verdict on any scope that keeps the load-store unit. A one-off single-copy proof at 2, 4 and 6 units and the default mix, not kept in the repository, found that no select the mask cleared ever reaches a value (`doc/verification.rst`, History of the table) |
 | layout equivalence of the whole cluster | the routed netlist of the whole default cluster (revision 728547d) is proved equal to the netlist of `make synth` that was laid out, but that netlist was not proved equal to its RTL: the first step of `make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default EQ_JOBS=4 EQ_WALL=3600` gave no answer within its budget and named no differing point, as the one-step check of the release's layout did. The core and the minimal cluster of the same RTL are proved equal to their RTL, and the synthesized default cluster passes the gate-level smoke and reset runs |
 | hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 11,499 hold buffers (8,801 inserted after the clock tree and 2,698 in the repair after global routing, 7.8% of its cells, revision d5a5743), and the minimal cluster's 3,820 (2,846 and 974, 3.1%, revision 728547d) (`make pnr-report`). The whole default cluster carries 41,369 (32,835 and 8,534, 4.8%) with its 35 ps margin (revision 728547d, `pnr/pg_cluster/default.mk`) |
-| tests of rules the specification states | STATE after reset (0x20) is read by `reset` at the default, minimal and heterogeneous builds, and its check has not been run at the maximal build. After a bundle that is illegal for the target core the specification leaves the engine's choice free for three bundles, and the engine testbench checks the five bundles after it against the permutation and capability rules alone, so bundles four and five are not checked against the forwarding rule. The specification does not say when a register write takes effect, so `irq_remap_offer` takes the write response of REMAP as the point by which a move is complete. `debug_rst_n_result`, `irq_retake_offer` and `irq_remap_offer` are directed sweeps that give the same runs on every seed. `core_debug` places a breakpoint at a random offset from the bundle that issues, so a seed whose offsets are all 0 never stops at a breakpoint (seeds 102, 104 and 202 are listed) |
+| tests of rules the specification states | after a bundle that is illegal for the target core the specification leaves the engine's choice free for three bundles, and the engine testbench checks the five bundles after it against the permutation and capability rules alone, so bundles four and five are not checked against the forwarding rule. The specification does not say when a register write takes effect, so `irq_remap_offer` takes the write response of REMAP as the point by which a move is complete. `debug_rst_n_result`, `irq_retake_offer` and `irq_remap_offer` are directed sweeps that give the same runs on every seed. `core_debug` places a breakpoint at a random offset from the bundle that issues, so a seed whose offsets are all 0 never stops at a breakpoint (seeds 102, 104 and 202 are listed) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | interrupts behind chained branches | an interrupt is taken only at a bundle boundary that is not directly after a branch or its first delay slot (`doc/isa.rst`), so a loop whose taken branches sit in each other's delay slots is never interrupted, and no time limit bounds the wait. Seed 104 of `irq_precise` in `make sweep` draws such a loop and is listed in `dv/known_failures.txt`, with the other six sweep seeds whose random programs cannot give the event their test waits for |
 | RAM macro branch at larger builds | CI simulates the macro branch of the RAM wrapper at the minimal build (one core, two units), whose program TCM words are 64 bits. The program TCM of six units (192-bit words on 256-bit macros) and of eight units was simulated on the macro models once, outside the make targets, by `smoke`, `isa_mem`, `bank`, `ecc` and `ptcm_span` at one core with eight units and at four cores with six units, and all passed. No make target runs those builds |

@@ -45,14 +45,15 @@ cov_unit_kind = $(if $(filter engine%,$(1)),engine,$(patsubst %1,%,$(patsubst %8
 cov_results = $(foreach config,$(COV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)),$(COV_BUILD)/$(config)/$(run).result)) \
   $(foreach run,$(COV_UNIT_RUNS),$(COV_BUILD)/unit/$(run).result)
 
-# one build at a time, in the order of COV_CONFIGS, because the verilation of a build holds several GB
-cov_chain = $(if $(word 2,$(1)),$(eval $(COV_BUILD)/$(word 2,$(1))/sim: | $(COV_BUILD)/$(word 1,$(1))/sim) \
-  $(call cov_chain,$(wordlist 2,$(words $(1)),$(1))))
-$(call cov_chain,$(COV_CONFIGS))
-
 .PHONY: coverage coverage-build coverage-exclusions
 
-coverage-build: $(foreach config,$(COV_CONFIGS),$(COV_BUILD)/$(config)/sim)
+# One build at a time, in the order of COV_CONFIGS, because the verilation of a build holds several
+# GB. The builds run in one recipe, because make starts a target whose prerequisite is still running
+# only after it has handed out every other job of the goal, which left the builds to the end of CI.
+# The top-level runs wait for this target rather than for their own build, so that no second make
+# builds it beside the first.
+coverage-build:
+	@$(foreach config,$(COV_CONFIGS),$(MAKE) --no-print-directory $(COV_BUILD)/$(config)/sim || exit 1;)
 
 # every exclusion must stand on the lines that its key names, checked before any build starts
 coverage-exclusions:
@@ -88,7 +89,7 @@ $(COV_BUILD)/unit/%.result: $(COV_BUILD)/unit/$$(call unit_name,$$*)/sim dv-forc
 	@echo "coverage unit $*: $$(cat $@)"
 
 # a run writes its own coverage file, and only a passing run's file is merged
-$(COV_BUILD)/%.result: $$(@D)/sim dv-force
+$(COV_BUILD)/%.result: coverage-build dv-force
 	@rm -f $(basename $@).dat
 	@if timeout $(DV_TIMEOUT) $(COV_TIMED) $(basename $@).time -- \
 	  $(@D)/sim $(call dv_plusargs,$(*F),$(*D)) +verilator+seed+$(call dv_seed,$(*F)) \

@@ -88,8 +88,10 @@ $(COV_BUILD)/unit/%.result: $(COV_BUILD)/unit/$$(call unit_name,$$*)/sim dv-forc
 	  && [ -s $(basename $@).dat ]; then echo pass > $@; else echo fail > $@; fi
 	@echo "coverage unit $*: $$(cat $@)"
 
-# a run writes its own coverage file, and only a passing run's file is merged
-$(COV_BUILD)/%.result: coverage-build dv-force
+# a run writes its own coverage file, and only a passing run's file is merged; a static pattern keeps
+# the unit runs on their own rule above
+cov_top_results = $(foreach config,$(DV_CONFIGS),$(foreach run,$(COV_RUNS_$(config)),$(COV_BUILD)/$(config)/$(run).result))
+$(cov_top_results): $(COV_BUILD)/%.result: coverage-build dv-force
 	@rm -f $(basename $@).dat
 	@if timeout $(DV_TIMEOUT) $(COV_TIMED) $(basename $@).time -- \
 	  $(@D)/sim $(call dv_plusargs,$(*F),$(*D)) +verilator+seed+$(call dv_seed,$(*F)) \

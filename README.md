@@ -146,8 +146,8 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 |---|---|---|---|
 | CI's top-level runs in the simulator, fresh clone of revision 5b91882, whose RTL and tests are today's | 166 of 166 pass, no listed known failure | all | `make test` |
 | unit testbench runs, same run | 34 of 34 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone of revision 5b91882 with an empty HOME | on four cores of a machine loaded by two layouts and regression runs: 2 hours 42 minutes. Every step passed but one coverage run, `debug_rst_n_result` at the minimal build, which the 30-minute limit of a run stopped. That run has left the coverage list since, and its cover point is listed (Known issues). | under 90 minutes on two cores, half an hour on eight | `.ci/run` |
-| line and branch coverage of `rtl/` under Verilator in the same CI run, merged over the minimal build (30 top-level runs, duplicated execution among them), the heterogeneous build (7 runs, operator faults only) and 12 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points), merged again without the stopped run; the default build measured outside CI before duplicated execution (Known issues), the maximal build not measured | lines 97.1% (1,254 of 1,292), branches 96.0% (1,650 of 1,718). 133 of 140 cover points reached, the other 7 listed in `dv/known_failures.txt` with their reasons. Per build: minimal 92.8% and 88.5%, heterogeneous 86.5% and 83.2%, unit runs 91.1% and 83.9% | 90% each over the four builds, every cover point | `make coverage` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone with an empty HOME | revision 40fe660 on two cores (`taskset -c 0,1`): 2 hours 27 minutes, 277 minutes of CPU time, every step passed. Revision b671879 on six cores (`taskset -c 2-7`) while the two-core run used the other two: 58 minutes, 297 minutes of CPU time; lint, design read, the 167 top-level runs, the 34 unit runs, the 82 proofs, the 96 mutant rows and every top-level coverage run passed, and the unit coverage runs stopped on a rule of that revision that took them for top-level runs (mended since, and `make coverage` on the same clone passes, Coverage below) | under 90 minutes on two cores, half an hour on eight | `.ci/run` (`make ci`) |
+| line and branch coverage of `rtl/` under Verilator in the two-core CI run of revision 40fe660, and the same figures from `make coverage` on revision 64c8a54 in the six-core run's clone, merged over the minimal build (30 top-level runs, duplicated execution among them), the heterogeneous build (7 runs, operator faults only) and 12 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI before duplicated execution (Known issues), the maximal build not measured | lines 97.1% (1,254 of 1,292), branches 96.0% (1,650 of 1,718). 133 of 140 cover points reached, the other 7 listed in `dv/known_failures.txt` with their reasons. Per build: minimal 92.8% and 88.5%, heterogeneous 86.5% and 83.2%, unit runs 91.1% and 83.9% | 90% each over the four builds, every cover point | `make coverage` |
 | mutants (96 one-line faults in 20 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 79 killed, 17 proved equivalent from a common free start at reduced sizes or with submodules cut out, none waived. The 16 rows on the lines of duplicated execution (M95 to M110): 12 killed (by `unit-dup-1`, `unit-pair-1`, `lsu_mac_bundle1` and `dup_reset`), 4 proved (M101 and M105 on `pg_dup_compare`, M103 on `pg_core` with the front end, execution, self-test and load-store unit cut out, M109 on `pg_repair_regs`) | every row killed or proved, at most two waived | `make mutants-ci` |
 | router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 82 runs of `make formal` passed in the same CI run | all proved | `make formal` |
 | duplicate choice (a duplicate only on an idle, healthy, capable unit beside a primary that issues on its own unit in the first issue cycle, the exact rule with its rotation, the RR packet's duplicate lanes, and the primary outputs of decode the same with duplication on and off) | 15 proofs proved unbounded at two, three and four units (12 by PDR, the three two-copy miters of `pg_decode` by k-induction at depth 6) and 6 of 6 cover runs reached, 286 s of wall time together on a loaded machine. Their assertions for simulation are written but not yet in the testbench's file list (Known issues) | all proved | `make formal` |
@@ -217,7 +217,7 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | register rights from a repair port's own rights | the reference model accepts a repair port's writes to RO and unused register words with its own rights, as the rights table says, but no initiator of the cluster issues such a write, so no test exercises that branch (`regs_rights`) |
 | host reads during a task-table fetch | a host read of STATUS waited 80,027 cycles while the coordinator fetched the task table through the host window with 40,000 cycles of memory latency (`regs_rights`), because the fetch uses the host's initiator. The specification sets no bound on a host read during boot |
 | layout targets | the layout targets take BUILD as a path relative to the checkout, because the flow's include prefixes the current folder, and after a stage that the machine's out-of-memory handler killed a second call can find the stage's old log and skip the stage, so its log must be removed by hand |
-| CI time | the two-core run of revision 73d45cd took 91 minutes 35 seconds, over the 90-minute aim and under the 120-minute limit. The tree since then adds duplicated execution (22 top-level runs, three unit runs, five coverage runs, 21 proofs and 16 mutant rows) and ten top-level runs, and no two-core run of it was timed. A model of make's two-slot schedule built from measured part times estimated about 89 minutes for the tree with duplicated execution. The runs on revision 5b91882 were made on a machine loaded by other jobs and say nothing of the two-core time (Measured results). The ten-minute aim is missed |
+| CI time | the two-core run of revision 40fe660 took 2 hours 27 minutes and 277 minutes of CPU time, over the 90-minute aim and over the 120-minute limit of a CI run, so CI does not finish on a two-core machine of this kind. Even packed without a gap on two cores its CPU time takes about 139 minutes. Of it, coverage takes 40% (the two top-level coverage builds 45 minutes, 11.4 GB at the heterogeneous build's verilation, and their runs 55 minutes), the simulator runs 35%, the mutant rows 15% and the proofs 8%. Since that revision CI starts the coverage builds first, which moves their 35 minutes of build time off the end of the run, and adds `irq_remap_offer` and the `reset` test's STATE checks. On six cores the run of revision b671879 took 58 minutes. The half-hour aim on eight cores and the ten-minute aim are missed |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
 | cover points not reached | 7 of 140 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`): a posted debug result acknowledged again after rst_n, which `debug_rst_n_result` gives in the simulator but whose coverage run was stopped after 30 minutes without an end, too long for CI, a duplicate pick refused for a faulty forwarding path, which `dup_fault_random` reaches at the heterogeneous build in the simulator while that build's coverage runs plant operator faults only, and five of the release. A full crossbar route FIFO, which the crossbar unit run reaches with some random initial states only, is listed too and was reached in the CI run on revision 5b91882. The five of the release are an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (`random1` reaches it at the default build, which CI's coverage does not build) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |

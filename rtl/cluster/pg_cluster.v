@@ -242,6 +242,8 @@ module pg_cluster #(
 
   // debug requests to the cores
   wire [                      NUM_CORES-1:0] dbg_halt_req;
+  wire [                      NUM_CORES-1:0] host_run;
+  wire [                      NUM_CORES-1:0] debug_hold;
   wire [                      NUM_CORES-1:0] dbg_resume;
   wire [                      NUM_CORES-1:0] dbg_step;
   wire [                   NUM_CORES*BP-1:0] dbg_bp_enable;
@@ -1004,6 +1006,8 @@ module pg_cluster #(
       .rebind_length          (rebind_length),
       .defect_flags           (defect_flags),
       .repair_status          (repair_status),
+      .host_run               (host_run),
+      .debug_hold             (debug_hold),
       .remap_write            (remap_write),
       .remap_task             (remap_task),
       .remap_value            (remap_value),
@@ -1118,6 +1122,8 @@ module pg_cluster #(
       .core_state     (core_state),
       .core_running   (core_running),
       .core_halted    (core_halted),
+      .host_run       (host_run),
+      .debug_hold     (debug_hold),
       .dbg_halt_req   (dbg_halt_req),
       .dbg_resume     (dbg_resume),
       .dbg_step       (dbg_step),

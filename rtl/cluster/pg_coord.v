@@ -94,6 +94,8 @@ module pg_coord #(
     input  wire [NUM_CORES*11-1:0] rebind_length,
     output wire [ NUM_CORES*4-1:0] defect_flags,
     output wire [ NUM_CORES*4-1:0] repair_status,
+    output wire [   NUM_CORES-1:0] host_run,
+    input  wire [   NUM_CORES-1:0] debug_hold,
 
     output wire                          remap_write,
     output wire [                   2:0] remap_task,
@@ -714,6 +716,8 @@ module pg_coord #(
           .repair_ctrl_rebind  (repair_ctrl_rebind[gk]),
           .rebind_length       (rebind_length[11*gk+:11]),
           .repair_status       (status),
+          .host_run            (host_run[gk]),
+          .debug_hold          (debug_hold[gk]),
           .core_start_request  (core_start_request[gk]),
           .core_halt_request   (core_halt_request[gk]),
           .core_entry_value    (core_entry_value[`PG_PC_W*gk+:`PG_PC_W]),

@@ -56,6 +56,8 @@ module pg_coord_local #(
     input  wire        repair_ctrl_rebind,
     input  wire [10:0] rebind_length,
     output wire [ 3:0] repair_status,
+    output wire        host_run,
+    input  wire        debug_hold,
 
     input  wire                core_start_request,
     input  wire                core_halt_request,
@@ -165,7 +167,7 @@ module pg_coord_local #(
   assign stopped = core_halted && !core_running;
   // a core without diagnosis stays halted until a host self-test completes it
   assign host_start = core_start_request && !boot_busy && (state_reg != L_RUNNING) && (host_reg == H_IDLE) &&
-      !no_host_reg;
+      !no_host_reg && !host_selftest && !host_rebind;
   assign halted_now = seen_running_reg && stopped;
 
   // the engine's error level belongs to the previous run until the start has been taken. It rises at the
@@ -183,8 +185,12 @@ module pg_coord_local #(
       (state_reg == L_PROGRAM) || (state_reg == L_PROGRAM_WAIT) || (state_reg == L_DATA) ||
       (state_reg == L_DATA_WAIT) || (state_reg == L_REBIND) || (state_reg == L_REBIND_WAIT);
 
-  assign host_selftest = repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE);
-  assign host_rebind = repair_ctrl_rebind && !repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE);
+  // a start, or a debug resume, step or register access, may have taken the halted core since the
+  // register write. In the cycle that a start request meets this one, the host run is taken
+  assign host_selftest = repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE) && stopped && !start_reg &&
+      !debug_hold;
+  assign host_rebind = repair_ctrl_rebind && !repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE) &&
+      stopped && !start_reg && !debug_hold;
 
   // a host self-test or rebinding keeps the self-test unit and the engine, so the local phase waits for its end
   assign local_begin = local_go && stopped && (host_reg == H_IDLE);
@@ -507,6 +513,7 @@ module pg_coord_local #(
   assign xfer_length = (state_reg == L_DATA) ? data_len : {prog_len[WORD_W-6:0], 5'd0};
 
   assign repair_status = {status_reg[3:1], status_reg[0] && (host_reg != H_IDLE)};
+  assign host_run = (host_reg != H_IDLE) || host_selftest || host_rebind;
 
   assign core_start = start_reg;
   assign core_entry = entry_reg;

@@ -22,6 +22,8 @@ module pg_debug #(
     input  wire [                 NUM_CORES*`PG_STATE_W-1:0] core_state,
     input  wire [                             NUM_CORES-1:0] core_running,
     input  wire [                             NUM_CORES-1:0] core_halted,
+    input  wire [                             NUM_CORES-1:0] host_run,
+    output wire [                             NUM_CORES-1:0] debug_hold,
     output wire [                             NUM_CORES-1:0] dbg_halt_req,
     output wire [                             NUM_CORES-1:0] dbg_resume,
     output wire [                             NUM_CORES-1:0] dbg_step,
@@ -113,6 +115,7 @@ module pg_debug #(
   wire                      req_fire;
   wire                      rsp_fire;
   wire                      drained;
+  wire                      holding;
   wire                      op_core;
   wire                      op_bad;
   wire                      run_ok;
@@ -124,6 +127,7 @@ module pg_debug #(
   reg                       sel_exists;
   reg                       sel_halted;
   reg                       sel_running;
+  reg                       sel_host_run;
   reg     [`PG_STATE_W-1:0] sel_state;
   reg     [            1:0] sel_reason;
   reg     [            1:0] sel_hit;
@@ -173,11 +177,14 @@ module pg_debug #(
   assign req_fire = m_req_valid && m_req_ready;
   assign rsp_fire = m_rsp_valid && m_rsp_ready && m_rsp_last;
   assign drained = !mem_valid_reg && (owed_reg == {OWED_W{1'b0}}) && !reg_owed_reg;
+  assign holding = (state_reg == S_RESUME) || (state_reg == S_STEP_LEAVE) || (state_reg == S_STEP_HALT) ||
+      (state_reg == S_REG) || reg_owed_reg;
 
   always @(*) begin
     sel_exists    = 1'b0;
     sel_halted    = 1'b0;
     sel_running   = 1'b0;
+    sel_host_run  = 1'b0;
     sel_state     = {`PG_STATE_W{1'b0}};
     sel_reason    = 2'd0;
     sel_hit       = 2'd0;
@@ -193,6 +200,7 @@ module pg_debug #(
         sel_exists       = 1'b1;
         sel_halted       = core_halted[core];
         sel_running      = core_running[core];
+        sel_host_run     = host_run[core];
         sel_state        = core_state[core*`PG_STATE_W+:`PG_STATE_W];
         sel_reason       = dbg_halt_reason[core*2+:2];
         sel_hit          = dbg_bp_hit[core*2+:2];
@@ -213,8 +221,10 @@ module pg_debug #(
       (op_reg == `PG_DBG_OP_REG_READ) || (op_reg == `PG_DBG_OP_REG_WRITE) ||
       (op_reg == `PG_DBG_OP_BP_WRITE) || (op_reg == `PG_DBG_OP_BP_READ);
   assign op_bad = (op_reg > `PG_DBG_OP_BP_READ) || (op_core && !sel_exists);
-  assign run_ok = sel_halted && (sel_state == `PG_ST_HALTED) && !boot_running;
-  assign reg_ok = sel_halted && !boot_running;
+  // a host self-test or rebinding keeps the core from its request on, and the
+  // coordinator refuses one while a command below holds the core
+  assign run_ok = sel_halted && (sel_state == `PG_ST_HALTED) && !boot_running && !sel_host_run;
+  assign reg_ok = sel_halted && !boot_running && !sel_host_run;
 
   assign status_word = {
     6'd0, sel_hit, sel_reason, sel_halted, sel_running, sel_state, {(16 - PC_W) {1'b0}}, sel_pc
@@ -536,5 +546,6 @@ module pg_debug #(
   assign dbg_reg_space = {NC{addr_reg[`PG_DBG_ADDR_SPACE]}};
   assign dbg_reg_index = {NC{addr_reg[`PG_DBG_ADDR_INDEX]}};
   assign dbg_reg_wdata = {NC{data_reg}};
+  assign debug_hold    = sel_onehot & {NC{holding}};
 
 endmodule

@@ -242,8 +242,6 @@ module pg_cluster #(
 
   // debug requests to the cores
   wire [                      NUM_CORES-1:0] dbg_halt_req;
-  wire [                      NUM_CORES-1:0] host_run;
-  wire [                      NUM_CORES-1:0] debug_hold;
   wire [                      NUM_CORES-1:0] dbg_resume;
   wire [                      NUM_CORES-1:0] dbg_step;
   wire [                   NUM_CORES*BP-1:0] dbg_bp_enable;
@@ -259,6 +257,12 @@ module pg_cluster #(
   wire [                      NUM_CORES-1:0] dbg_reg_done;
   wire [                      NUM_CORES-1:0] dbg_reg_error;
   wire [                   NUM_CORES*32-1:0] dbg_reg_rdata;
+
+  // host runs and debug commands on one core
+  wire [                      NUM_CORES-1:0] host_run;
+  wire [                      NUM_CORES-1:0] debug_hold;
+
+  // counters and status of the cores
   wire [                   NUM_CORES*32-1:0] perf_cycles;
   wire [                   NUM_CORES*32-1:0] perf_bundles;
   wire [                   NUM_CORES*32-1:0] perf_interlock;

@@ -165,7 +165,8 @@ module pg_coord_local #(
   wire                   unused_bits;
 
   assign stopped = core_halted && !core_running;
-  // a core without diagnosis stays halted until a host self-test completes it
+  // a core without diagnosis stays halted until a host self-test completes it, and a host run taken in
+  // the same cycle wins over the start
   assign host_start = core_start_request && !boot_busy && (state_reg != L_RUNNING) && (host_reg == H_IDLE) &&
       !no_host_reg && !host_selftest && !host_rebind;
   assign halted_now = seen_running_reg && stopped;
@@ -186,7 +187,7 @@ module pg_coord_local #(
       (state_reg == L_DATA_WAIT) || (state_reg == L_REBIND) || (state_reg == L_REBIND_WAIT);
 
   // a start, or a debug resume, step or register access, may have taken the halted core since the
-  // register write. In the cycle that a start request meets this one, the host run is taken
+  // register write was checked, so a run is taken only on a core that is still stopped and free
   assign host_selftest = repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE) && stopped && !start_reg &&
       !debug_hold;
   assign host_rebind = repair_ctrl_rebind && !repair_ctrl_selftest && !boot_busy && (host_reg == H_IDLE) &&

@@ -221,8 +221,7 @@ module pg_debug #(
       (op_reg == `PG_DBG_OP_REG_READ) || (op_reg == `PG_DBG_OP_REG_WRITE) ||
       (op_reg == `PG_DBG_OP_BP_WRITE) || (op_reg == `PG_DBG_OP_BP_READ);
   assign op_bad = (op_reg > `PG_DBG_OP_BP_READ) || (op_core && !sel_exists);
-  // a host self-test or rebinding keeps the core from its request on, and the
-  // coordinator refuses one while a command below holds the core
+  // the core belongs to a host self-test or rebinding from the cycle that the coordinator takes it
   assign run_ok = sel_halted && (sel_state == `PG_ST_HALTED) && !boot_running && !sel_host_run;
   assign reg_ok = sel_halted && !boot_running && !sel_host_run;
 

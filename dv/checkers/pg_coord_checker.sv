@@ -20,6 +20,10 @@ module pg_coord_checker #(
     input logic [            NUM_CORES-1:0] rights_master,
     input logic [            NUM_CORES-1:0] rights_host,
     input logic [          NUM_CORES*4-1:0] repair_status,
+    input logic [            NUM_CORES-1:0] repair_ctrl_selftest,
+    input logic [            NUM_CORES-1:0] repair_ctrl_rebind,
+    input logic [            NUM_CORES-1:0] host_run,
+    input logic [            NUM_CORES-1:0] debug_hold,
     input logic [            NUM_CORES-1:0] local_xfer_valid,
     input logic [            NUM_CORES-1:0] use_global,
     input logic [            NUM_CORES-1:0] xfer_direct_valid,
@@ -166,6 +170,30 @@ module pg_coord_checker #(
 
     assert property (@(posedge clk) disable iff (!rst_n) entry_write[k] |-> core_start[k])
     else $error("coordinator: ENTRY of core %0d written without a release", k);
+
+    // a host self-test or rebinding holds its core against every other starter
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (selftest_start[k] || (engine_start[k] && engine_target[3*k+:3] == 3'(k))) && host_run[k] |->
+        core_halted[k] && !core_running[k] && !debug_hold[k])
+    else $error("coordinator: host run of core %0d started on a core that is not stopped or is held by debug", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n) host_run[k] |-> core_halted[k] && !core_running[k])
+    else $error("coordinator: core %0d left halted during its host run", k);
+
+    assert property (@(posedge clk) disable iff (!rst_n) core_start[k] |-> !host_run[k])
+    else $error("coordinator: core %0d started beside its host run", k);
+
+    // REPAIR_CTRL writes outside boot and host runs that only a debug hold, or a start or a
+    // core that left halted, refuses
+    c_host_refused_hold :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (repair_ctrl_selftest[k] || repair_ctrl_rebind[k]) && !boot_running && !repair_status[4*k] &&
+        core_halted[k] && !core_running[k] && !core_start[k] && debug_hold[k]);
+
+    c_host_refused_started :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (repair_ctrl_selftest[k] || repair_ctrl_rebind[k]) && !boot_running && !repair_status[4*k] &&
+        !debug_hold[k] && (core_start[k] || !core_halted[k] || core_running[k]));
   end
 
 endmodule
@@ -190,6 +218,10 @@ bind pg_coord pg_coord_checker #(
     .rights_master          (rights_master),
     .rights_host            (rights_host),
     .repair_status          (repair_status),
+    .repair_ctrl_selftest   (repair_ctrl_selftest),
+    .repair_ctrl_rebind     (repair_ctrl_rebind),
+    .host_run               (host_run),
+    .debug_hold             (debug_hold),
     .local_xfer_valid       (local_xfer_valid),
     .use_global             (use_global),
     .xfer_direct_valid      (xfer_direct_valid),

@@ -20,7 +20,14 @@ module pg_debug_checker #(
     input logic                                              finish,
     input logic [                                       1:0] owed_reg,
     input logic                                              reg_owed_reg,
+    input logic [                                       3:0] op_reg,
+    input logic                                              boot_running,
+    input logic                                              sel_halted,
+    input logic [                           `PG_STATE_W-1:0] sel_state,
+    input logic                                              sel_host_run,
     input logic [                             NUM_CORES-1:0] core_halted,
+    input logic [                             NUM_CORES-1:0] host_run,
+    input logic [                             NUM_CORES-1:0] debug_hold,
     input logic [                             NUM_CORES-1:0] dbg_resume,
     input logic [                             NUM_CORES-1:0] dbg_step,
     input logic [                             NUM_CORES-1:0] dbg_reg_valid,
@@ -208,6 +215,68 @@ module pg_debug_checker #(
     a_bp_reset_clear :
     assert property (@(posedge clk) $rose(rst_n) |-> dbg_bp_enable[core*BP+:BP] == '0)
     else $error("a_bp_reset_clear");
+
+    // A host self-test or rebinding keeps the core: no request comes from a command decoded
+    // during one, and the coordinator takes none while a command holds the core.
+    a_request_not_host :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbg_resume[core] || dbg_step[core] || dbg_reg_valid[core] |->
+        !host_run[core] && $past(state_reg == S_DECODE && !host_run[core]))
+    else $error("a_request_not_host");
+
+    a_hold_not_host :
+    assert property (@(posedge clk) disable iff (!rst_n) debug_hold[core] |-> !host_run[core])
+    else $error("a_hold_not_host");
+
+    // the hold lasts from the request to the command's end with the core: the resume's cycle,
+    // the step until the core has halted again, the register access until its done. A step
+    // whose request the TCK side dropped leaves the core running instead.
+    logic step_open;
+    logic step_left;
+    logic step_dropped;
+    logic reg_open;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        step_open    <= 1'b0;
+        step_left    <= 1'b0;
+        step_dropped <= 1'b0;
+        reg_open     <= 1'b0;
+      end else begin
+        if (dbg_step[core]) begin
+          step_open    <= 1'b1;
+          step_left    <= !core_halted[core];
+          step_dropped <= !req_sync;
+        end else if (step_open && step_left && core_halted[core]) begin
+          step_open <= 1'b0;
+        end else if (step_open) begin
+          if (!core_halted[core]) step_left <= 1'b1;
+          if (!req_sync) step_dropped <= 1'b1;
+        end
+        if (dbg_reg_valid[core] && !dbg_reg_done[core]) reg_open <= 1'b1;
+        else if (dbg_reg_done[core]) reg_open <= 1'b0;
+      end
+    end
+
+    a_resume_held :
+    assert property (@(posedge clk) disable iff (!rst_n) dbg_resume[core] |-> debug_hold[core])
+    else $error("a_resume_held");
+
+    a_step_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbg_step[core] || (step_open && !(step_left && core_halted[core]) && !step_dropped && req_sync) |->
+        debug_hold[core])
+    else $error("a_step_held");
+
+    a_step_dropped_running :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_open && !(step_left && core_halted[core]) && !debug_hold[core] |-> !core_halted[core])
+    else $error("a_step_dropped_running");
+
+    a_reg_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbg_reg_valid[core] || reg_open |-> debug_hold[core])
+    else $error("a_reg_held");
   end
 
   // exactly one finish for each request, also across rst_n, and the acknowledge
@@ -239,6 +308,12 @@ module pg_debug_checker #(
   c_ack_again_after_reset :
   cover property (@(posedge clk) disable iff (!rst_n)
       state_reg == S_DONE && $past(state_reg) == S_SETTLE);
+  // a command that only the host run of its core refuses
+  c_refused_host_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_reg == S_DECODE && sel_host_run && sel_halted && !boot_running &&
+      (((op_reg == `PG_DBG_OP_RESUME || op_reg == `PG_DBG_OP_STEP) && sel_state == `PG_ST_HALTED) ||
+      op_reg == `PG_DBG_OP_REG_READ || op_reg == `PG_DBG_OP_REG_WRITE));
 
 endmodule
 
@@ -262,7 +337,14 @@ bind pg_debug pg_debug_checker #(
     .finish         (finish),
     .owed_reg       (owed_reg),
     .reg_owed_reg   (reg_owed_reg),
+    .op_reg         (op_reg),
+    .boot_running   (boot_running),
+    .sel_halted     (sel_halted),
+    .sel_state      (sel_state),
+    .sel_host_run   (sel_host_run),
     .core_halted    (core_halted),
+    .host_run       (host_run),
+    .debug_hold     (debug_hold),
     .dbg_resume     (dbg_resume),
     .dbg_step       (dbg_step),
     .dbg_reg_valid  (dbg_reg_valid),

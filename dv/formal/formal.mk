@@ -5,7 +5,7 @@ FORMAL_CAPABILITY := u2_default u2_single u3_single u4_default u4_single u6_defa
 FORMAL_ENGINE := u2 u3 u4 u2_bound u3_bound u4_bound u2_cover u3_cover u4_cover
 FORMAL_XBAR := beats order refused grant1 grant2 grant4 cover
 FORMAL_FIREWALL := lsu0 lsu1 repair0 repair1 host debug
-FORMAL_DEBUG := once bound_clk bound_tck
+FORMAL_DEBUG := once bound_clk bound_tck hold
 FORMAL_DUP := $(foreach units,$(FORMAL_UNITS),choice_u$(units) exact_u$(units) issue_u$(units) fault_u$(units) \
   miter_u$(units) cover_choice_u$(units) cover_decode_u$(units))
 FORMAL_RUNS := $(foreach units,$(FORMAL_UNITS),$(foreach check,$(FORMAL_CHECKS),router$(units)_$(check))) \

@@ -2,6 +2,7 @@
 once prove crossing
 bound_clk prove side
 bound_tck prove side
+hold prove side
 cover crossing
 
 [options]
@@ -19,6 +20,7 @@ once: read_slang --top pg_debug_formal -G CHECK=0 -G CLK_HALF_MIN=1 -G CLK_HALF_
 cover: read_slang --top pg_debug_formal -G CHECK=1 -G CLK_HALF_MIN=1 -G CLK_HALF_MAX=1 -G TCK_HALF_MIN=1 -G TCK_HALF_MAX=1 pg_debug_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
 bound_clk: read_slang --top pg_debug_side_formal -G SIDE=0 pg_debug_side_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
 bound_tck: read_slang --top pg_debug_side_formal -G SIDE=1 pg_debug_side_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
+hold: read_slang --top pg_debug_side_formal -G SIDE=2 pg_debug_side_formal.sv pg_debug.v pg_debug_tck.v pg_sync.v pg_sync_async_reset.v
 crossing: prep -top pg_debug_formal
 side: prep -top pg_debug_side_formal
 

@@ -30,6 +30,7 @@ module pg_debug_formal #(
     input logic dbg_reg_done,
     input logic dbg_reg_error,
     input logic [31:0] dbg_reg_rdata,
+    input logic host_run,
     input logic m_rsp_valid,
     input logic [`PG_BUS_DW-1:0] m_rsp_rdata,
     input logic [1:0] m_rsp_err
@@ -140,6 +141,8 @@ module pg_debug_formal #(
       .core_state     (core_state),
       .core_running   (1'b1),
       .core_halted    (1'b0),
+      .host_run       (host_run),
+      .debug_hold     (),
       .dbg_halt_req   (dbg_halt_req),
       .dbg_resume     (dbg_resume),
       .dbg_step       (dbg_step),

@@ -56,6 +56,7 @@ module coord_unit_tb #(
   logic [NC-1:0] repair_ctrl_selftest;
   logic [NC-1:0] repair_ctrl_rebind;
   logic [NC*11-1:0] rebind_length;
+  logic [NC-1:0] debug_hold;
 
   // outputs
   logic num_tasks_write;
@@ -109,6 +110,7 @@ module coord_unit_tb #(
   logic [NC-1:0] repair_progress;
   logic [NC*4-1:0] defect_flags;
   logic [NC*4-1:0] repair_status;
+  logic [NC-1:0] host_run;
   logic remap_write;
   logic [2:0] remap_task;
   logic [2:0] remap_value;
@@ -145,6 +147,8 @@ module coord_unit_tb #(
   remap_t remaps[$];
   int entry_seen[NC];
   longint start_seen[NC];
+  int start_count[NC];
+  int host_taken[NC];
   int selftest_count[NC];
   int kat_count[NC];
   int guard_count[NC];
@@ -243,6 +247,8 @@ module coord_unit_tb #(
       .rebind_length          (rebind_length),
       .defect_flags           (defect_flags),
       .repair_status          (repair_status),
+      .host_run               (host_run),
+      .debug_hold             (debug_hold),
       .remap_write            (remap_write),
       .remap_task             (remap_task),
       .remap_value            (remap_value),
@@ -317,6 +323,7 @@ module coord_unit_tb #(
           core_halted[k] <= 1'b0;
           run_left <= 60;
           start_seen[k] <= cycle;
+          start_count[k] <= start_count[k] + 1;
           entry_seen[k] <= int'(core_entry[`PG_PC_W*k+:`PG_PC_W]);
         end else if (core_running[k] && (run_left == 1 || core_halt_req[k])) begin
           core_running[k] <= 1'b0;
@@ -454,6 +461,104 @@ module coord_unit_tb #(
     end
   end
 
+  // Host runs by the rules of REPAIR_CTRL, from the core model's own levels: a write is taken
+  // outside boot on a halted core that does not run, with no run of the core, no start in flight
+  // and no debug hold. The run lasts until REPAIR_STATUS.BUSY falls after the responder's done.
+  for (genvar k = 0; k < NC; k++) begin : g_host
+    bit run_active;
+    bit run_selftest;
+    bit done_seen;
+    int done_age;
+    bit taken_before;
+    bit refused_before;
+    logic [3:0] status_before;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        run_active <= 1'b0;
+        run_selftest <= 1'b0;
+        done_seen <= 1'b0;
+        done_age <= 0;
+        taken_before <= 1'b0;
+        refused_before <= 1'b0;
+      end else begin
+        bit write;
+        bit selftest;
+        bit run_over;
+        bit taken;
+        bit busy;
+        write = repair_ctrl_selftest[k] || repair_ctrl_rebind[k];
+        selftest = repair_ctrl_selftest[k];
+        busy = repair_status[4*k];
+        run_over = run_active && done_seen && !busy;
+        taken = write && !boot_busy && (!run_active || run_over) && core_halted[k] && !core_running[k] &&
+            !core_start[k] && !debug_hold[k];
+
+        check(host_run[k] === (taken || (run_active && !run_over)), $sformatf(
+              "core %0d host_run %b, expected %b (write %b, run %b, BUSY %b)",
+              k,
+              host_run[k],
+              taken || (run_active && !run_over),
+              write,
+              run_active,
+              busy
+              ));
+
+        // the cycle after a write
+        if (taken_before) begin
+          if (run_selftest)
+            check(selftest_start[k], $sformatf("core %0d: taken SELFTEST without a self-test start", k));
+          else
+            check(engine_start[k] && engine_target[3*k+:3] == 3'(k) &&
+                  engine_length[11*k+:11] == rebind_length[11*k+:11], $sformatf(
+                  "core %0d: taken REBIND without an engine start on the core, REBIND_LEN long", k));
+          check(repair_status[4*k+:4] == 4'b0001, $sformatf(
+                "core %0d REPAIR_STATUS 0x%h after a taken write, expected BUSY", k, repair_status[4*k+:4]));
+        end
+        if (refused_before) begin
+          check(!selftest_start[k] && !(engine_start[k] && engine_target[3*k+:3] == 3'(k)), $sformatf(
+                "core %0d: a refused REPAIR_CTRL write started a run", k));
+          check(repair_status[4*k+:4] == status_before, $sformatf(
+                "core %0d REPAIR_STATUS 0x%h after a refused write, was 0x%h",
+                k,
+                repair_status[4*k+:4],
+                status_before
+                ));
+        end
+
+        // CTRL.START is ignored in the write's cycle and through the run
+        if (run_active && !run_over)
+          check(!core_start[k], $sformatf("core %0d started beside its host run", k));
+
+        if (run_active && !run_over && !done_seen)
+          check(busy, $sformatf("core %0d REPAIR_STATUS.BUSY fell before the run ended", k));
+        if (done_seen && busy && done_age > 4) begin
+          check(1'b0, $sformatf("core %0d REPAIR_STATUS.BUSY still set %0d cycles after the run ended", k,
+                                done_age));
+          done_age <= 0;
+        end else if (done_seen) begin
+          done_age <= done_age + 1;
+        end
+
+        taken_before <= taken;
+        refused_before <= write && !taken && !boot_busy && (!run_active || run_over);
+        status_before <= repair_status[4*k+:4];
+        if (taken) begin
+          host_taken[k] <= host_taken[k] + 1;
+          run_active <= 1'b1;
+          run_selftest <= selftest;
+          done_seen <= 1'b0;
+          done_age <= 0;
+        end else if (run_over) begin
+          run_active <= 1'b0;
+          done_seen <= 1'b0;
+        end else if (run_active && (run_selftest ? selftest_done[k] : engine_done[k])) begin
+          done_seen <= 1'b1;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !master_was_valid && coord_status[3]) begin
       $display("%0d: master %0d elected", cycle, coord_status[2:0]);
@@ -500,6 +605,7 @@ module coord_unit_tb #(
     repair_ctrl_selftest = '0;
     repair_ctrl_rebind = '0;
     rebind_length = '0;
+    debug_hold = '0;
     error_source = '0;
     error_once = 1'b0;
     error_armed = 1'b0;
@@ -521,6 +627,8 @@ module coord_unit_tb #(
       engine_fail[k] = 1'b0;
       entry_seen[k] = -1;
       start_seen[k] = -1;
+      start_count[k] = 0;
+      host_taken[k] = 0;
       selftest_count[k] = 0;
       kat_count[k] = 0;
       guard_count[k] = 0;
@@ -1031,6 +1139,157 @@ module coord_unit_tb #(
     ok = 1'b1;
   endtask
 
+  // a REPAIR_CTRL write of core k, with CTRL.START of the core in the same cycle if asked
+  task automatic repair_write(int k, bit selftest, bit with_start);
+    logic [NC-1:0] select;
+    select = NC'(1) << k;
+    if (selftest) repair_ctrl_selftest <= repair_ctrl_selftest | select;
+    else repair_ctrl_rebind <= repair_ctrl_rebind | select;
+    if (with_start) core_start_request <= core_start_request | select;
+    @(posedge clk);
+    repair_ctrl_selftest <= repair_ctrl_selftest & ~select;
+    repair_ctrl_rebind <= repair_ctrl_rebind & ~select;
+    core_start_request <= core_start_request & ~select;
+  endtask
+
+  function automatic string repair_name(bit selftest);
+    return selftest ? "SELFTEST" : "REBIND";
+  endfunction
+
+  task automatic expect_refused(int k, bit selftest, string what);
+    int taken;
+    int tests;
+    int runs;
+    logic [3:0] status;
+    taken = host_taken[k];
+    tests = selftest_count[k];
+    runs = rebinds.size();
+    status = repair_status[4*k+:4];
+    repair_write(k, selftest, 1'b0);
+    repeat (4) @(posedge clk);
+    check(host_taken[k] == taken && selftest_count[k] == tests && rebinds.size() == runs, $sformatf(
+          "core %0d REPAIR_CTRL.%s %s was taken", k, repair_name(selftest), what));
+    check(repair_status[4*k+:4] == status, $sformatf(
+          "core %0d REPAIR_CTRL.%s %s: REPAIR_STATUS 0x%h, was 0x%h",
+          k,
+          repair_name(selftest),
+          what,
+          repair_status[4*k+:4],
+          status
+          ));
+  endtask
+
+  task automatic expect_taken(int k, bit selftest, bit with_start, string what);
+    int taken;
+    int tests;
+    int runs;
+    taken = host_taken[k];
+    tests = selftest_count[k];
+    runs = rebinds.size();
+    repair_write(k, selftest, with_start);
+    repeat (3) @(posedge clk);
+    check(host_taken[k] == taken + 1, $sformatf(
+          "core %0d REPAIR_CTRL.%s %s not taken by the rules", k, repair_name(selftest), what));
+    check(selftest ? selftest_count[k] == tests + 1 : rebinds.size() == runs + 1, $sformatf(
+          "core %0d REPAIR_CTRL.%s %s did not start its run", k, repair_name(selftest), what));
+    check(repair_status[4*k+:4] == 4'b0001, $sformatf(
+          "core %0d REPAIR_CTRL.%s %s: REPAIR_STATUS 0x%h, expected BUSY",
+          k,
+          repair_name(selftest),
+          what,
+          repair_status[4*k+:4]
+          ));
+  endtask
+
+  task automatic wait_run_end(int k, bit selftest);
+    longint limit;
+    limit = cycle + 2000;
+    while (repair_status[4*k] && cycle < limit) @(posedge clk);
+    repeat (2) @(posedge clk);
+    check(repair_status[4*k+:4] == (selftest ? 4'b0010 : 4'b0100), $sformatf(
+          "core %0d REPAIR_STATUS 0x%h at the end of its %s run",
+          k,
+          repair_status[4*k+:4],
+          repair_name(
+              selftest
+          )
+          ));
+  endtask
+
+  task automatic start_core(int k);
+    core_entry_value[`PG_PC_W*k+:`PG_PC_W] <= `PG_PC_W'(5);
+    core_start_request[k] <= 1'b1;
+    @(posedge clk);
+    core_start_request[k] <= 1'b0;
+  endtask
+
+  task automatic wait_halted(int k);
+    longint limit;
+    limit = cycle + 500;
+    while (!(core_halted[k] && !core_running[k]) && cycle < limit) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check(core_halted[k] && core_state[4*k+:4] == `PG_ST_HALTED, $sformatf(
+          "core %0d state %0d, expected halted after its run", k, state_of(k)));
+  endtask
+
+  // REPAIR_CTRL of core k against a debug hold, a start in flight and a running core, and
+  // CTRL.START against a host run in the write's cycle
+  task automatic scenario_host_race(int k);
+    int starts;
+    $display("scenario: REPAIR_CTRL of core %0d against debug holds, starts and a running core", k);
+    reset_scenario(0);
+    rebind_length[11*k+:11] = 11'd12;
+
+    // a debug resume, step or register access holds the core
+    debug_hold[k] <= 1'b1;
+    @(posedge clk);
+    for (int selftest = 1; selftest >= 0; selftest--) expect_refused(k, 1'(selftest), "with a debug hold");
+    debug_hold[k] <= 1'b0;
+    repeat (8) @(posedge clk);
+    check(selftest_count[k] == 0 && rebinds.size() == 0 && repair_status[4*k+:4] == 4'd0, $sformatf(
+          "core %0d ran a refused write once its debug hold ended", k));
+
+    // the hold of another core does not refuse this one, and a start during the run is ignored
+    if (NC > 1) debug_hold[(k+1)%NC] <= 1'b1;
+    @(posedge clk);
+    expect_taken(k, 1'b1, 1'b0, "with another core's debug hold");
+    debug_hold <= '0;
+    start_core(k);
+    wait_run_end(k, 1'b1);
+    check(start_count[k] == 0, $sformatf("core %0d started during its host self-test", k));
+    expect_taken(k, 1'b0, 1'b0, "on a stopped core");
+    wait_run_end(k, 1'b0);
+
+    // the core runs
+    start_core(k);
+    repeat (10) @(posedge clk);
+    check(core_running[k], $sformatf("core %0d does not run after CTRL.START", k));
+    for (int selftest = 1; selftest >= 0; selftest--) expect_refused(k, 1'(selftest), "while the core runs");
+    wait_halted(k);
+
+    // a start in flight: CTRL.START taken in the cycle before the write
+    for (int selftest = 1; selftest >= 0; selftest--) begin
+      starts = start_count[k];
+      start_core(k);
+      expect_refused(k, 1'(selftest), "in the cycle after CTRL.START");
+      check(start_count[k] == starts + 1, $sformatf("core %0d not started by CTRL.START", k));
+      wait_halted(k);
+    end
+
+    // CTRL.START in the write's cycle loses to the host run
+    for (int selftest = 1; selftest >= 0; selftest--) begin
+      starts = start_count[k];
+      expect_taken(k, 1'(selftest), 1'b1, "with CTRL.START in its cycle");
+      wait_run_end(k, 1'(selftest));
+      check(start_count[k] == starts, $sformatf(
+            "core %0d started by a CTRL.START that met REPAIR_CTRL.%s", k, repair_name(1'(selftest))));
+      start_core(k);
+      repeat (4) @(posedge clk);
+      check(start_count[k] == starts + 1, $sformatf("core %0d not started after its host run", k));
+      wait_halted(k);
+    end
+  endtask
+
   // a task beyond the limits is unassigned and its core idles
   task automatic scenario_limits();
     bit ok;
@@ -1100,6 +1359,7 @@ module coord_unit_tb #(
       scenario_single_declined();
       scenario_single_failed();
     end
+    scenario_host_race(NC - 1);
     if (errors == 0) $display("coord unit: PASS");
     else $error("coord unit: %0d errors", errors);
     $finish;

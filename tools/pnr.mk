@@ -80,22 +80,30 @@ EQ_PARAMS_pg_core := -G UNIT_OPS=18\'o557757
 EQ_FILES_pg_cluster := $(RTL_F)
 EQ_PARAMS_pg_cluster := $(foreach p,$(PARAMS_$(PNR_CLUSTER_BUILD)),-G $(p))
 
-# the core's proof is guided by the inner stages of its synthesis. The recipe of
-# make synth-core runs again with --stages in a folder of its own, and its
-# netlist must equal the one that was laid out, byte for byte.
-EQ_HINTS := pg_core
+# each proof is guided by the inner stages of the block's synthesis. The recipe
+# of make synth-core or of the cluster's build runs again with --stages in a
+# folder of its own, and its netlist must equal the one that was laid out, byte
+# for byte. Without them the minimal cluster's first step left the multiply
+# stage of its core undecided after an hour.
+EQ_HINTS := pg_core pg_cluster
 EQ_STAGES_BUILD := $(BUILD)/eq/stages
+eq_stages = $(EQ_STAGES_BUILD)/$(call pnr_build,$(1))
 
-$(EQ_STAGES_BUILD)/syn/pg_core.v: pnr-force
-	$(MAKE) BUILD=$(EQ_STAGES_BUILD) \
-	  SYNTH_PARAMS_pg_core="$(SYNTH_PARAMS_pg_core) --stages $(CURDIR)/$(EQ_STAGES_BUILD)/pg_core_stages" $@
-	cmp $@ $(BUILD)/syn/pg_core.v
+$(call eq_stages,pg_core)/syn/pg_core.v: pnr-force
+	$(MAKE) BUILD=$(call eq_stages,pg_core) \
+	  SYNTH_PARAMS_pg_core="$(SYNTH_PARAMS_pg_core) --stages $(CURDIR)/$(call eq_stages,pg_core)/pg_core_stages" $@
+	cmp $@ $(call pnr_syn,pg_core)/pg_core.v
+
+$(call eq_stages,pg_cluster)/syn/pg_cluster.v: pnr-force
+	$(MAKE) BUILD=$(call eq_stages,pg_cluster) \
+	  SYNTH_PARAMS_pg_cluster="$(foreach p,$(PARAMS_$(PNR_CLUSTER_BUILD)),-G $(p)) --stages $(CURDIR)/$(call eq_stages,pg_cluster)/pg_cluster_stages" $@
+	cmp $@ $(call pnr_syn,pg_cluster)/pg_cluster.v
 
 define eq_block
 .PHONY: pnr-equiv-$(1)
-pnr-equiv-$(1): $(if $(filter $(1),$(EQ_HINTS)),$(EQ_STAGES_BUILD)/syn/$(1).v)
+pnr-equiv-$(1): $(if $(filter $(1),$(EQ_HINTS)),$(call eq_stages,$(1))/syn/$(1).v)
 	rm -rf $(BUILD)/eq/$(1) && mkdir -p $(BUILD)/eq/$(1)/in
-	$(if $(filter $(1),$(EQ_HINTS)),cp -r $(EQ_STAGES_BUILD)/$(1)_stages $(BUILD)/eq/$(1)/in/stages)
+	$(if $(filter $(1),$(EQ_HINTS)),cp -r $(call eq_stages,$(1))/$(1)_stages $(BUILD)/eq/$(1)/in/stages)
 	gatesyn ref --top $(1) $(foreach l,$(filter %fakeram7_2048x39.lib %fakeram7_256x256.lib,$(ASAP7_SLOW_LIBS)),--lib $(l)) \
 	  $(EQ_PARAMS_$(1)) -D PG_ASAP7_MACROS --findings $(BUILD)/eq/$(1)/ref.findings \
 	  -f $(EQ_FILES_$(1)) -o $(BUILD)/eq/$(1)/in/ref.v > $(BUILD)/eq/$(1)/ref.log 2>&1 \

@@ -63,6 +63,8 @@
   `include "test_dup_review.svh"
   `include "test_regs_rights.svh"
   `include "test_boot_over_host.svh"
+  `include "test_debug_host_race.svh"
+  `include "test_debug_over_host.svh"
 `endif
 
   // each test runs in a process of its own: Verilator puts the tasks that a process calls
@@ -211,6 +213,9 @@
   `PG_TEST(regs_rights)
   `PG_TEST(boot_over_host_selftest)
   `PG_TEST(boot_over_host_rebind)
+  `PG_TEST(debug_host_race)
+  `PG_TEST(debug_over_host_selftest)
+  `PG_TEST(debug_over_host_rebind)
 `endif
 
   task automatic run_test(string name);

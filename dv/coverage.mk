@@ -18,16 +18,17 @@ COV_TIMED := python3 dv/coverage/timed.py
 # runs of each build, chosen for what they reach within the CI time:
 # the single core's instruction set, debug and host paths, host and crossbar requests meeting at the
 # register block, the split MFSR, a forwarding-path wait in both router modes, duplicated execution
-# (random programs, field faults, the clear race and the halt) at the minimal build, duplication in random
-# programs, task moves, spare and swap and a second election at the heterogeneous build, and outside CI the aborts
-# and one fault on each core at the default build and units 6 and 7 at the maximal build. The debug tests
+# (random programs, field faults, the clear race and the halt) and debug commands beside a host self-test at
+# the minimal build, duplication in random programs, task moves, spare and swap and a second election at the
+# heterogeneous build, and outside CI the aborts and one fault on each core at the default build and units 6
+# and 7 at the maximal build. The debug tests
 # that halt core 0 plant a read-port mux fault on it, which the operator-only builds refuse, so they run
 # at the minimal build alone.
 COV_RUNS_minimal ?= ecc jtag host core_debug smoke debug_bringup isa_illegal isa_ctrl axi_err irq_precise \
   irq_priority isa_alu router_reroute router_unit0_control router_unrepairable fault_random1 fault_random2 \
   firewall jtag_reset_debug_access fault_random4 debug_rst_n mfsr_cycle_split router_split_mfsr \
   router_split_memory_order regs_arbitration dup_random dup_fault_random dup_field_operator dup_dd5_clear_race \
-  dup_halt_bound
+  dup_halt_bound debug_over_host_selftest
 COV_RUNS_default ?= router_reroute router_unit0_control firewall irq_follows_task \
   multicore random1 boot_one_fault_each xfer_abort_burst xfer_abort_barrier
 COV_RUNS_hetero ?= boot_single_multiplier boot_master_failure irq_follows_task multicore router_reroute \

@@ -444,7 +444,7 @@ Repair registers of core *k*, at ``0x1000 + 256*k``. The fault-map words FMAP_OP
      - REPAIR_CTRL
      - W1S
      - 0
-     - [0] SELFTEST, [1] REBIND, ignored while REPAIR_STATUS.BUSY is set
+     - [0] SELFTEST, [1] REBIND. A run lasts from the cycle in which the write takes effect until REPAIR_STATUS.BUSY falls. The write is ignored, with no run started and REPAIR_STATUS unchanged, while REPAIR_STATUS.BUSY is set, when in the cycle in which it takes effect the core has left halted or a START of it is under way, and while a debug RESUME, STEP, REG_READ or REG_WRITE of the core is in progress
    * - 0x68
      - REPAIR_STATUS
      - RO
@@ -772,11 +772,11 @@ STATUS is BUSY while a command runs, while ``rst_n`` is asserted and while the c
 
 A command ends with ERROR when its core index is at or above NUM_CORES, when OP is 11 or above, when a memory access gets an error response (a firewall refusal answers DECERR), and in the cases below. Nothing is changed by a command that ends with ERROR, except a memory access that the target took.
 
-RESUME and STEP need the core halted in state halted (code 9) with no boot running. RESUME continues where the core stopped. The bundle that the core would have issued next is kept as PC when it halts, together with the loop state and the delay slots still owed to a taken branch, so a core halted in a delay slot resumes in it. After a HALT operation the core resumes at the bundle after it in execution order, with no branch pending. STEP issues exactly one bundle from PC, with all its issue cycles when it is split, and halts again before the next one with halt reason 2. A stepped branch therefore leaves its delay slots to the following steps. A stepped illegal bundle takes the exception and the core halts before the vector bundle. No interrupt is taken at the boundary that a STEP or RESUME starts from, or at the end of a step.
+RESUME and STEP need the core halted in state halted (code 9), with no boot running and no self-test or rebinding that REPAIR_CTRL started on the core. RESUME continues where the core stopped. The bundle that the core would have issued next is kept as PC when it halts, together with the loop state and the delay slots still owed to a taken branch, so a core halted in a delay slot resumes in it. After a HALT operation the core resumes at the bundle after it in execution order, with no branch pending. STEP issues exactly one bundle from PC, with all its issue cycles when it is split, and halts again before the next one with halt reason 2. A stepped branch therefore leaves its delay slots to the following steps. A stepped illegal bundle takes the exception and the core halts before the vector bundle. No interrupt is taken at the boundary that a STEP or RESUME starts from, or at the end of a step.
 
 Each core has four breakpoints. A core halts with halt reason 3 before the first issue cycle of a bundle whose address matches an enabled breakpoint, also in a delay slot or at an interrupt vector, except for the first bundle that issues after a RESUME or a STEP, so a resumed core moves past the breakpoint that stopped it. A breakpoint and an interrupt at one boundary: the breakpoint wins and the interrupt stays pending. A step that ends before a bundle with an enabled breakpoint reports halt reason 2. The breakpoint registers are in the ``clk`` domain, keep their values while their core runs and are cleared by ``rst_n``. A BP_WRITE to a running core is stored at once, and the core uses the new value from its next halt on.
 
-REG_READ and REG_WRITE need the core halted with no boot running, and an index inside the space:
+REG_READ and REG_WRITE need the core halted, with no boot running and no self-test or rebinding that REPAIR_CTRL started on the core, and an index inside the space:
 
 .. list-table::
    :header-rows: 1
@@ -839,5 +839,9 @@ Where requests meet
      - as listed in :doc:`memory`
    * - a host-started transfer chain or rebinding and a request of another unit of the same repair port in the same cycles
      - each request is checked with its own unit's rights, and only the host-started run's requests have the host's rights
+   * - a debug RESUME, STEP, REG_READ or REG_WRITE and a REPAIR_CTRL self-test or rebinding of the same core
+     - they never both hold the core. Either the command ends as it would alone and the REPAIR_CTRL write is ignored, or the run goes on to its end and the command ends with ERROR and changes nothing. The write takes effect in a cycle between the acceptance of its beats and its response, so a STEP or register access that ends at the core inside that window can also be followed by the whole run
+   * - CTRL.START and a REPAIR_CTRL self-test or rebinding of the same core
+     - the register block takes the two writes in turn, and the first to take effect wins. A START that takes effect first starts the core and the REPAIR_CTRL write is ignored, and a run that takes effect first ignores the START while REPAIR_STATUS.BUSY is set
    * - an initiator that pauses between the beats of a write burst, and other initiators on the same target
      - the target stays locked to the burst until its last beat, and the others wait. Every initiator of the cluster starts a write burst only with all its beats at hand, so consecutive beats of a burst leave the initiator at most 32 cycles apart

@@ -597,6 +597,14 @@ Coordinator, register block and firewall
      - coordinator, register block
      - 4*NC
      - REPAIR_STATUS
+   * - ``host_run``
+     - coordinator, debug module
+     - NC
+     - a self-test or rebinding that REPAIR_CTRL started holds core *k*. It rises in the cycle in which ``pg_coord_local`` takes the ``repair_ctrl_*`` pulse, so a command that the debug module checks in that cycle is refused, and falls with REPAIR_STATUS.BUSY. While it is high, the debug module ends RESUME, STEP, REG_READ and REG_WRITE of the core with ERROR
+   * - ``debug_hold``
+     - debug module, coordinator
+     - NC
+     - a RESUME, STEP, REG_READ or REG_WRITE holds core *k*, from the cycle after the debug module checks it until it completes. After a ``jtag_trst_n`` abort a register access still holds the core until ``dbg_reg_done``. The bit comes from the debug module's state register, so the two signals form no combinational loop. ``pg_coord_local`` takes a ``repair_ctrl_*`` pulse only while the core is halted and not running, no start of its own is in flight and this bit is low, and drops a start request that meets a pulse it takes (the register block never gives both in one cycle)
    * - ``coord_status``
      - coordinator, register block
      - 16
@@ -639,7 +647,7 @@ The coordinator samples ``diag_done`` in the cycle after the ``selftest_done`` p
 Interrupts and debug
 --------------------
 
-The interrupt controller (``pg_irq``) and the debug module (``pg_debug`` on the ``clk`` side, with its TCK side beside ``pg_tap``) reach each core through the ports below. Their register and TAP views are specified in :doc:`interface`. CTRL.HALT of the register block and the debug module's HALT share the core's ``core_halt_req``, which ``pg_cluster`` forms as their OR.
+The interrupt controller (``pg_irq``) and the debug module (``pg_debug`` on the ``clk`` side, with its TCK side beside ``pg_tap``) reach each core through the ports below. Their register and TAP views are specified in :doc:`interface`. CTRL.HALT of the register block and the debug module's HALT share the core's ``core_halt_req``, which ``pg_cluster`` forms as their OR. The debug module and the coordinator also exchange ``host_run`` and ``debug_hold``, which are listed with the coordinator's signals above.
 
 Interrupt ports of ``pg_core``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -397,4 +397,4 @@ A core in state guard declined without a task goes to state idle. COORD.SPARES c
 Repair outside boot
 ~~~~~~~~~~~~~~~~~~~
 
-The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. Progress and results are reported in REPAIR_STATUS. BUSY is set while a run lasts. At its end one of SELFTEST_DONE, REBIND_DONE and REBIND_ERROR is set, and all three are cleared when the next run starts. A self-test started this way also sets or clears DEFECT.DIAG_DONE. A core that was set self-repair failed at the barrier for a clear DIAG_DONE ignores CORE_k CTRL.START until such a self-test sets DIAG_DONE again.
+The host can run self-test and diagnosis (REPAIR_CTRL.SELFTEST) or rebinding of the core's own program TCM over REBIND_LEN bundles with its own map (REPAIR_CTRL.REBIND) on a halted core while no boot is running. The write is ignored when a start or a debug command takes the core first, as the REPAIR_CTRL register in :doc:`interface` gives. Progress and results are reported in REPAIR_STATUS. BUSY is set while a run lasts. At its end one of SELFTEST_DONE, REBIND_DONE and REBIND_ERROR is set, and all three are cleared when the next run starts. A self-test started this way also sets or clears DEFECT.DIAG_DONE. A core that was set self-repair failed at the barrier for a clear DIAG_DONE ignores CORE_k CTRL.START until such a self-test sets DIAG_DONE again.

@@ -64,7 +64,7 @@ Release 1.0 contains every feature listed above but on-line duplicated execution
 | full boot repair of four cores with one fault each, from reset release | 200,000 cycles | 31,959 cycles (40,247 at eight cores) | `make boot-repair-cycles` |
 | 400 MHz on ASAP7 | no negative setup or hold slack at the slow and fast corners | core, minimal cluster and whole default cluster of today's RTL routed with no DRC violation and no negative slack at either corner | `make pnr`, `make pnr-pg_cluster PNR_CLUSTER_BUILD=default` |
 
-The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and, on revision 150b490, every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. On revision 728547d, whose RTL is today's, all 231 top-level runs of the default and heterogeneous builds and of the repair list at those builds passed (82 minutes on two jobs of a loaded machine), and a sweep of 140 runs of the random, interrupt and debug tests on seeds 201 to 220 found two more seeds of the kind listed below (`core_debug@202` at both builds). On revision 5ba2c78 all 57 top-level runs of the maximal build and all 45 runs of the repair list (`make test-repair`, 14 at the default, 7 at the minimal, 12 at the maximal and 12 at the heterogeneous build) passed as well, in 25 and 32 minutes on two cores. A seed sweep of 1,000 runs at the four builds (`make sweep`, random programs, random faults, interrupts, debug and the load-store MAC tests) found no difference from the model, no failed assertion and no watchdog stop. Its five failures are listed seeds of `irq_precise` and `core_debug` whose random programs cannot give the event the test waits for (`doc/verification.rst`, Tests).
+The known issues at the end of this file list what the release does not reach, each with its reason. None of them is a known data corruption or hang of the design. The one hang that a system can cause, an AXI subordinate that never answers an accepted request, is stated in the interface specification as a requirement on the system. Of the runs outside CI, `make perf`, `make boot-repair-cycles`, `make diagnosis` and, on revision 150b490, every top-level run of `make test-full` at the default, minimal and heterogeneous builds passed with the release's default mix. On revision 728547d, whose RTL differs from today's only in the gates of host runs against debug commands and starts, all 231 top-level runs of the default and heterogeneous builds and of the repair list at those builds passed (82 minutes on two jobs of a loaded machine), and a sweep of 140 runs of the random, interrupt and debug tests on seeds 201 to 220 found two more seeds of the kind listed below (`core_debug@202` at both builds). On revision 6f13b37 the 120 runs at the four builds that use the debug port, a host self-test or rebinding, CTRL.START or a boot over a host run passed, with `random1` to `random3` and the interrupt tests on seeds 1 to 3 at the default build. On revision 5ba2c78 all 57 top-level runs of the maximal build and all 45 runs of the repair list (`make test-repair`, 14 at the default, 7 at the minimal, 12 at the maximal and 12 at the heterogeneous build) passed as well, in 25 and 32 minutes on two cores. A seed sweep of 1,000 runs at the four builds (`make sweep`, random programs, random faults, interrupts, debug and the load-store MAC tests) found no difference from the model, no failed assertion and no watchdog stop. Its five failures are listed seeds of `irq_precise` and `core_debug` whose random programs cannot give the event the test waits for (`doc/verification.rst`, Tests).
 
 ## On-line duplicated execution
 
@@ -84,9 +84,9 @@ The first feature after release 1.0 finds faults that appear in the field while 
 | field faults found | a stuck ALU, shifter or MAC on the primary's or the duplicate's unit, a stuck read-port mux and a stuck result or write-back path into the duplicate's unit: each reported with MISMATCH, one event, DUP_RECORD naming the bundle, both units and the operator (for example bundle 16, ALU of unit 0 copied on unit 1), DUP_SUSPECT naming the two operators, and the fault map untouched | `make test-dup_field_operator-default`, `make test-dup_field_paths-default` |
 | halt on mismatch | halt reason 1 and HALTED after exactly four further issue cycles for an ALU pair and five for a MAC pair | `make test-dup_halt_bound-default` |
 | design-review cases DD-1 to DD-5, recovery | the two-bundle loop detected within NUM_UNITS epochs, the FIR loop copied, one interrupt for a permanent fault, recovery by a new boot with the task moved, no report lost to a host clear, recovery by self-test and rebinding | `make test-dup_dd1_rotation-default`, `make test-dup_dd2_fir-default`, `make test-dup_dd3_irq_once-default`, `make test-dup_dd4_new_boot-hetero`, `make test-dup_dd5_clear_race-default`, `make test-dup_recovery-default` |
-| timing and layout | core and cluster synthesis and the layouts of the core, the minimal cluster and the whole default cluster without negative slack, the routed core and minimal cluster proved equal to their RTL, the synthesized cluster passing the smoke and reset checks (Measured results) | `make synth-core`, `make synth`, `make pnr-pg_core`, `make pnr-equiv-pg_core`, `make pnr-pg_cluster` (with `PNR_CLUSTER_BUILD=default` for the whole cluster), `make pnr-equiv-pg_cluster`, `make gate-smoke`, `make gate-reset` |
+| timing and layout | core and cluster synthesis and the layouts of the core, the minimal cluster and the whole default cluster without negative slack, the routed core, minimal cluster and whole default cluster proved equal to their RTL, the synthesized cluster passing the smoke and reset checks (Measured results) | `make synth-core`, `make synth`, `make pnr-pg_core`, `make pnr-equiv-pg_core`, `make pnr-pg_cluster` (with `PNR_CLUSTER_BUILD=default` for the whole cluster), `make pnr-equiv-pg_cluster`, `make gate-smoke`, `make gate-reset` |
 
-Kernels with duplicated execution (`make perf`, `build/perf/duplication.md`, measured on revision 938b383, whose core RTL is today's, with this perf target; the cluster has changed since only in the coordinator, the debug crossing and the interrupt controller, and the kernel target runs of CI check the fault-free counts on today's RTL): cycles with duplication off and on, fault-free and under the worst single operator fault after engine repair, and the compared pairs (DUP_PAIRS) against the ALU, SHIFT and MAC-class operations that the image issues, counted by walking the program with its loops. No case adds a cycle or mismatches.
+Kernels with duplicated execution (`make perf`, `build/perf/duplication.md`, measured on revision 938b383, whose core RTL is today's, with this perf target; the cluster has changed since only in the coordinator, the debug module and the interrupt controller, and the kernel target runs of CI check the fault-free counts on today's RTL): cycles with duplication off and on, fault-free and under the worst single operator fault after engine repair, and the compared pairs (DUP_PAIRS) against the ALU, SHIFT and MAC-class operations that the image issues, counted by walking the program with its loops. No case adds a cycle or mismatches.
 
 | kernel | fault-free cycles, off / on | worst fault after engine repair, off / on | ALU, SHIFT and MAC operations issued | compared pairs, fault-free (share) | compared pairs under single operator faults (share) | loop-body operations duplicated at least once, fault-free |
 |---|---|---|---|---|---|---|
@@ -124,7 +124,7 @@ Outside CI:
 | `make coverage COV_CONFIGS="minimal hetero default maximal"` | coverage at all four builds, two more than CI takes (known issues) |
 | `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
 | `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. The cluster is laid out at the minimal build (one core, two units, 32 registers), and `PNR_CLUSTER_BUILD=default` takes the whole default cluster with the settings of `pnr/pg_cluster/default.mk`, which took 1 hour 34 minutes on five threads of a loaded machine and 10.8 GB of memory. A second call goes on from the last finished stage |
-| `make pnr-equiv` | equivalence of each routed netlist with its RTL (`make pnr-equiv-pg_core`, `make pnr-equiv-pg_cluster`), the cluster from the reset and in two steps through the netlist that was laid out |
+| `make pnr-equiv` | equivalence of each routed netlist with its RTL (`make pnr-equiv-pg_core`, `make pnr-equiv-pg_cluster`), each guided by the inner stages of the block's synthesis, the cluster from the reset and in two steps through the netlist that was laid out |
 | `make gate-smoke`, `make gate-reset` | the synthesized default cluster of `make synth` in simulation from unknown register values: the smoke test against the model, and every control output known after reset |
 | `make formal-debug_cover` | the cover run of the debug crossing's proof environment, which takes about 400 s of CPU time |
 | `make perf` | the kernels at the default build, fault-free and under every single operator fault with a twin, after engine repair and delay-only |
@@ -144,54 +144,54 @@ The four shipped builds are default (4 cores, 6 units, 64 registers), minimal (1
 
 | measure | result | target | make target |
 |---|---|---|---|
-| CI's top-level runs in the simulator, fresh clone of revision 5b91882, whose RTL and tests are today's | 166 of 166 pass, no listed known failure | all | `make test` |
+| CI's top-level runs in the simulator, fresh clone of revision a8987f4, whose RTL and tests are today's | 170 of 170 pass, no listed known failure | all | `make test` |
 | unit testbench runs, same run | 34 of 34 pass | all | `make unit` |
-| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone with an empty HOME | revision 40fe660 on two cores (`taskset -c 0,1`): 2 hours 27 minutes, 277 minutes of CPU time, every step passed. Revision b671879 on six cores (`taskset -c 2-7`) while the two-core run used the other two: 58 minutes, 297 minutes of CPU time; lint, design read, the 167 top-level runs, the 34 unit runs, the 82 proofs, the 96 mutant rows and every top-level coverage run passed, and the unit coverage runs stopped on a rule of that revision that took them for top-level runs (mended since, and `make coverage` on the same clone passes, Coverage below) | under 90 minutes on two cores, half an hour on eight | `.ci/run` (`make ci`) |
-| line and branch coverage of `rtl/` under Verilator in the two-core CI run of revision 40fe660, and the same figures from `make coverage` on revision 64c8a54 in the six-core run's clone, merged over the minimal build (30 top-level runs, duplicated execution among them), the heterogeneous build (7 runs, operator faults only) and 12 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI before duplicated execution (Known issues), the maximal build not measured | lines 97.1% (1,254 of 1,292), branches 96.0% (1,650 of 1,718). 133 of 140 cover points reached, the other 7 listed in `dv/known_failures.txt` with their reasons. Per build: minimal 92.8% and 88.5%, heterogeneous 86.5% and 83.2%, unit runs 91.1% and 83.9% | 90% each over the four builds, every cover point | `make coverage` |
-| mutants (96 one-line faults in 20 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 79 killed, 17 proved equivalent from a common free start at reduced sizes or with submodules cut out, none waived. The 16 rows on the lines of duplicated execution (M95 to M110): 12 killed (by `unit-dup-1`, `unit-pair-1`, `lsu_mac_bundle1` and `dup_reset`), 4 proved (M101 and M105 on `pg_dup_compare`, M103 on `pg_core` with the front end, execution, self-test and load-store unit cut out, M109 on `pg_repair_regs`) | every row killed or proved, at most two waived | `make mutants-ci` |
-| router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 82 runs of `make formal` passed in the same CI run | all proved | `make formal` |
+| whole CI run (lint, design read, unit and top-level tests, coverage, formal, mutants), fresh clone with an empty HOME | revision a8987f4 on eight cores: 45 minutes (2,723 s), every step passed: lint, design read, the 170 top-level runs, the 34 unit runs, coverage, the 83 proofs and the 103 mutant rows. Revision 40fe660 on two cores (`taskset -c 0,1`): 2 hours 27 minutes, 277 minutes of CPU time, every step passed. Revision b671879 on six cores (`taskset -c 2-7`) while the two-core run used the other two: 58 minutes, 297 minutes of CPU time; lint, design read, the 167 top-level runs, the 34 unit runs, the 82 proofs, the 96 mutant rows and every top-level coverage run passed, and the unit coverage runs stopped on a rule of that revision that took them for top-level runs (mended since, and `make coverage` on the same clone passes, Coverage below) | under 90 minutes on two cores, half an hour on eight | `.ci/run` (`make ci`) |
+| line and branch coverage of `rtl/` under Verilator in the CI run of revision a8987f4, merged over the minimal build (31 top-level runs, duplicated execution and debug commands beside a host self-test among them), the heterogeneous build (7 runs, operator faults only) and 12 unit testbench runs, with the exclusions of `dv/coverage/exclusions.tsv` (55 points); the default build measured outside CI before duplicated execution (Known issues), the maximal build not measured | lines 97.4% (1,258 of 1,292), branches 96.4% (1,656 of 1,718). 136 of 143 cover points reached, the other 7 listed in `dv/known_failures.txt` with their reasons. Per build: minimal 93.5% and 89.1%, heterogeneous 86.5% and 83.2%, unit runs 91.1% and 83.9% | 90% each over the four builds, every cover point | `make coverage` |
+| mutants (103 one-line faults in 20 units, every row in CI on its one catching test or its equivalence proof, which runs again each time; deliberate test bugs, `dv/mutants/mutants.tsv`), same run | 86 killed, 17 proved equivalent from a common free start at reduced sizes or with submodules cut out, none waived. The 7 rows on the gates of host runs against debug commands and starts (M111 to M117) are killed by `debug_over_host_selftest`, `unit-coord-1` and `debug_halt_step` (M117 by a bound checker alone). The 16 rows on the lines of duplicated execution (M95 to M110): 12 killed (by `unit-dup-1`, `unit-pair-1`, `lsu_mac_bundle1` and `dup_reset`), 4 proved (M101 and M105 on `pg_dup_compare`, M103 on `pg_core` with the front end, execution, self-test and load-store unit cut out, M109 on `pg_repair_regs`) | every row killed or proved, at most two waived | `make mutants-ci` |
+| router properties (each operation issues once, no faulty operator, mux or path, load and store order, no store exchange, accumulator order, bound of 2*NUM_UNITS+1 cycles in ID, one cycle with an empty map, reroutes by mode) and static capability | 24 of 24 proved by PDR (unbounded) at two, three and four units, 3 of 3 cover runs reached, capability at two to eight units with the release's mixes in 9 of 9 proofs. Every one of the 83 runs of `make formal` passed in the same CI run | all proved | `make formal` |
 | duplicate choice (a duplicate only on an idle, healthy, capable unit beside a primary that issues on its own unit in the first issue cycle, the exact rule with its rotation, the RR packet's duplicate lanes, and the primary outputs of decode the same with duplication on and off) | 15 proofs proved unbounded at two, three and four units (12 by PDR, the three two-copy miters of `pg_decode` by k-induction at depth 6) and 6 of 6 cover runs reached, 286 s of wall time together on a loaded machine. Their assertions for simulation are written but not yet in the testbench's file list (Known issues) | all proved | `make formal` |
 | engine search (permutation with the control slot kept, every operation on a capable unit, store order kept, a failed search leaves the bundle as it was, at most NUM_UNITS rounds of NUM_UNITS expansions) | proved by PDR at two and three units, bounded to 12 cycles at four units, covers reached at two to four units | proved at small sizes, a bounded proof with its depth | `make formal` |
 | crossbar, one core (no request beat lost, duplicated or misrouted, responses in order per initiator, refused bursts reach no target, grant before NUM_INIT-1 other bursts) | refused bursts proved by PDR, grant bound proved at 4, 6 and 10 initiators, beats bounded to 12 cycles and response order to 10 cycles | all proved | `make formal` |
 | firewall rights (program TCM, FMAP, KEY and defect record written only with their right, no register write from a load-store port) | proved by PDR for all six initiators at two cores | all proved | `make formal` |
-| debug crossing (one result per request with its own OP, at most one memory access, the result words held from the acknowledge until the request falls with rst_n asserted at any clk edge, progress bounds on each side) | proved by PDR with TCK from twice as fast as clk to twelve times slower, bounds proved per side | all proved | `make formal` |
+| debug crossing (one result per request with its own OP, at most one memory access, the result words held from the acknowledge until the request falls with rst_n asserted at any clk edge, progress bounds on each side, no resume, step or register request from a command decoded during a host run and the hold of the core through each command) | proved by PDR with TCK from twice as fast as clk to twelve times slower, bounds proved per side | all proved | `make formal` |
 | fault-free boot with self-test, 4 cores, BOOT_CYCLES, revision 5b91882 | 17,480 cycles | none by itself | `make test-boot_cycles-default` |
 | self-test and diagnosis of one core, default build, SELFTEST_CYCLES | 12,718 cycles, 53 of them top-off patterns (10,062 at 2 units, 14,046 at 8) | within the boot-repair budget | `make unit-selftest-1`, `make unit-selftest2-1`, `make unit-selftest8-1` |
 | collapsed stuck-at faults of the synthesized ALU, shifter and MAC localized to operator and unit by the self-test patterns (only exactly that operator's fault-map bit set counts) | 14,231 of 14,283 (99.64%): ALU 99.62%, shifter 99.55%, MAC 99.68%, 117 of them by the top-off patterns. The 52 missed are proved by SAT to show under no legal encoding, and the netlists have no tied cell input and no gate without an output | 98% | `make diagnosis` |
 | full boot repair with self-test and rebinding, one operator fault on every core, 929-bundle images (900 of them random bundles), BOOT_CYCLES from reset release | 31,959 cycles with 4 cores, 40,247 with 8 cores (maximal build) | 200,000 cycles for 4 cores | `make boot-repair-cycles` |
 | engine, 1024-bundle image with one multiplier fault, default mix of each unit count | 6,602 to 6,701 cycles at two to eight units (6,672 at six, 6,608 at eight) | under 16,000 at six units | `make unit-engine` |
 | one core with router, self-test and duplicated execution, default build, slow corner, 2.5 ns, synthesis without wires, cells of the tied-input list kept out of mapping | worst setup slack +214.9 ps (EX1 execute, load-store unit +223.1 ps, every other stage +266 ps or more, ID decode +384.7 ps, the duplicate choice, compare, report and check registers +556 ps or more), 123,103 cells with 11,411 registers, area 53,128 um2. 27 s with 3 synthesis threads | no negative slack | `make synth-core` |
-| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe, revision 728547d | worst setup slack +176.9 ps (core EX2 accumulate and write; IF1 fetch +236.2 ps), 757,310 cells with 97,778 registers and 48 RAM macros, area 250,089 um2, none with two inputs on one net; self-test units +1,041.5 ps, interrupt controller +529.8 ps, coordinator +1,221.7 ps, debug clock side +977.7 ps. 7 min 15 s with 3 synthesis threads on a loaded machine | no negative slack | `make synth` (`SYNTH_JOBS=3`) |
+| whole default cluster (4 cores, 6 units), slow corner, 2.5 ns, synthesis without wires, same recipe, revision 6f13b37 | worst setup slack +275.3 ps (core EX1 execute; IF1 fetch +281.4 ps, IF2 predecode +284.8 ps), 759,565 cells with 97,778 registers and 48 RAM macros, area 250,150 um2, none with two inputs on one net; self-test units +961.0 ps, interrupt controller +456.5 ps, coordinator +1,229.3 ps, debug clock side +1,079.2 ps. 66 s with 8 synthesis threads | no negative slack | `make synth` |
 | one engine, 6 and 8 units, slow corner, 2.5 ns, worst setup slack | +806 ps, 18,785 cells; +640 ps, 29,168 cells | no negative slack | `make synth-engine` (`ENGINE_UNITS=8` for 8 units) |
 
-The figures of `make synth-core` were measured on revision 0662261, and the core's layout and its equivalence on revision d5a5743, both of which hold today's core RTL. The figures of `make synth`, the gate-level runs on its netlist and the layouts of the minimal and whole default cluster were measured on revision 728547d, whose RTL, constraints and layout settings are today's. The boot repair cycles of `make boot-repair-cycles` were measured on revision 3637b75, whose RTL is today's. The figures of `make synth-engine`, the self-test and engine cycles and `make diagnosis` were measured on revision 28b653d, whose self-test and operators are those of today and whose engine differs from today's only in clearing its error flag at the start of a known-answer check, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
+The figures of `make synth-core` were measured on revision 0662261, which holds today's core RTL. The figures of `make synth`, the gate-level runs on its netlist, the layouts of the core, the minimal and the whole default cluster and their equivalence were measured on revision 6f13b37, whose RTL differs from today's only in comments and whose constraints and layout settings are today's (the equivalence with the synthesis hints of `tools/pnr.mk` of today). The boot repair cycles of `make boot-repair-cycles` were measured on revision 3637b75, whose RTL differs from today's only in the gates of host runs against debug commands and starts, which boot does not use. The figures of `make synth-engine`, the self-test and engine cycles and `make diagnosis` were measured on revision 28b653d, whose self-test and operators are those of today and whose engine differs from today's only in clearing its error flag at the start of a known-answer check, with a multiply-accumulate operator on every unit in the default mix and the clock uncertainty of the constraints at 50 ps for setup and 10 ps for hold. Synthesis figures are timed with ideal clocks and no wires, and hold is left to the layout (the cluster's netlist has a worst hold slack of +21.5 ps, at an AXI input port). The layout figures below come from the routed and extracted design under the OpenROAD flow scripts on ASAP7, at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C), at 2.5 ns for clk and the 10 ns TCK of the specification, with the tied-input cells kept out of mapping in synthesis and in the flow. Cells exclude taps and fillers and include the buffers of the clock tree and of timing repair.
 
 | block (`make pnr`, `make pnr-report`) | cells, macros, area, utilization | nets routed, DRC violations | WC setup, hold (TNS) | BC setup, hold (TNS) | target |
 |---|---|---|---|---|---|
-| one core, default build, `make pnr-pg_core`, revision d5a5743 | 147,324 cells, 12 macros, 55,934 um2, 47.0% | 149,865 of 149,865, 0 | +111.7 ps, +52.5 ps (0, 0) | +804.4 ps, +17.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
-| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster`, revision 728547d | 122,339 cells, 12 macros, 54,981 um2, 46.2% | 123,011 of 123,011, 0 | +402.9 ps, +36.8 ps (0, 0) | +1,177.1 ps, +14.9 ps (0, 0) | every net routed, no DRC violation, no negative slack |
-| whole default cluster (4 cores, 6 units), `make pnr-pg_cluster PNR_CLUSTER_BUILD=default`, revision 728547d | 868,430 cells, 48 macros, 264,006 um2, 42.0% | 872,274 of 872,274, 0 | +135.8 ps, +35.3 ps (0, 0) | +763.6 ps, +16.4 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| one core, default build, `make pnr-pg_core`, revision 6f13b37 (the same figures as on d5a5743, whose core RTL is the same) | 147,324 cells, 12 macros, 55,934 um2, 47.0% | 149,865 of 149,865, 0 | +111.7 ps, +52.5 ps (0, 0) | +804.4 ps, +17.6 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| cluster at the minimal build (1 core, 2 units, 32 registers), `make pnr-pg_cluster`, revision 6f13b37 | 123,160 cells, 12 macros, 55,131 um2, 46.4% | 123,896 of 123,896, 0 | +300.5 ps, +31.5 ps (0, 0) | +1,206.7 ps, +17.7 ps (0, 0) | every net routed, no DRC violation, no negative slack |
+| whole default cluster (4 cores, 6 units), `make pnr-pg_cluster PNR_CLUSTER_BUILD=default`, revision 6f13b37 | 868,332 cells, 48 macros, 263,690 um2, 41.9% | 873,281 of 873,281, 0 | +107.3 ps, +14.0 ps (0, 0) | +881.2 ps, +18.2 ps (0, 0) | every net routed, no DRC violation, no negative slack |
 
-The minimal cluster's layout took 22 minutes 5 seconds on three threads (`PNR_JOBS=3`) beside the whole cluster's. The whole default cluster (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=5`, then `make pnr-report PNR_BLOCKS=pg_cluster PNR_CLUSTER_BUILD=default`) takes a 10 um halo around every macro, 40% core utilization, a placement density of 0.50 and a hold repair margin of 35 ps (`pnr/pg_cluster/default.mk`). Its layout took 1 hour 33 minutes 47 seconds on five threads of a machine loaded by other jobs, with a peak of 10.8 GB, in the stages below. The debug crossing's command and result words are bounded to one period of the capturing clock by the constraints, so they are within the worst setup slack above. A timing query of the routed netlists outside the make targets gives their own slack: command words +2,306.9 ps at WC and +2,416.1 ps at BC, result words +9,843.9 ps and +9,928.2 ps in the minimal cluster, and +2,315.2 ps, +2,418.2 ps, +9,812.5 ps and +9,912.9 ps in the whole cluster.
+The minimal cluster's layout took 2 minutes 2 seconds on three threads (`PNR_JOBS=3`) beside the whole cluster's, and the core's 5 minutes 15 seconds on three threads after them. The whole default cluster (`make pnr-pg_cluster PNR_CLUSTER_BUILD=default PNR_JOBS=5`, then `make pnr-report PNR_BLOCKS=pg_cluster PNR_CLUSTER_BUILD=default`) takes a 10 um halo around every macro, 40% core utilization, a placement density of 0.50 and a hold repair margin of 35 ps (`pnr/pg_cluster/default.mk`). Its layout took 13 minutes 24 seconds on five threads, beside the minimal cluster's layout and its equivalence check, with a peak of 10.3 GB, in the stages below. The debug crossing's command and result words are bounded to one period of the capturing clock by the constraints, so they are within the worst setup slack above.
 
 | stage of the whole default cluster | wall time | peak memory |
 |---|---|---|
-| floorplan, macro placement, taps, power grid | 3 min 54 s | 3.2 GB |
-| pin placement and global placement, timing and routability driven | 15 min 45 s | 6.2 GB |
-| resizing | 1 min 46 s | 4.2 GB |
-| detailed placement | 3 min 46 s | 4.5 GB |
-| clock tree and timing repair | 15 min 41 s | 8.3 GB |
-| global routing and timing repair | 8 min 49 s | 8.4 GB |
-| detailed routing | 23 min 30 s | 10.8 GB |
-| fill, GDS merge, extraction, final report | 16 min 0 s | 8.4 GB |
+| floorplan, macro placement, taps, power grid | 30 s | 3.1 GB |
+| pin placement and global placement, timing and routability driven | 1 min 49 s | 6.2 GB |
+| resizing | 18 s | 4.2 GB |
+| detailed placement | 27 s | 4.5 GB |
+| clock tree and timing repair | 2 min 11 s | 8.3 GB |
+| global routing and timing repair | 1 min 51 s | 8.1 GB |
+| detailed routing | 2 min 34 s | 10.3 GB |
+| fill, GDS merge, extraction, final report | 3 min 43 s | 8.2 GB |
 
 | check | result | target | make target |
 |---|---|---|---|
-| synthesized default cluster (netlist of `make synth` on revision 728547d, 757,310 cells, with the RAM macro models that answer unknown controls with unknown data and give unknown read data after a cycle without chip enable) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
+| synthesized default cluster (netlist of `make synth` on revision 6f13b37, 759,565 cells, with the RAM macro models that answer unknown controls with unknown data and give unknown read data after a cycle without chip enable) in simulation from unknown register values: smoke test compared with the model through the AXI writes, external memory, every data TCM word, the register block and the router counters (the register-by-register comparison needs RTL nets and is left out) | pass, 555 checks | pass | `make gate-smoke` |
 | the same netlist from unknown register values: every control output known when reset ends and for 32 cycles after | pass, 33 checks | pass | `make gate-reset` |
-| equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent on revision d5a5743 in 55 s, guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
-| equivalence of the routed netlist of the minimal cluster with its RTL, the 12 RAM macros compared at their pins, from the reset of both clock domains, in two steps (the RTL against the netlist that was laid out, that netlist against the routed one) | equivalent on revision 728547d in 291 s and 25 s on 2 threads, glitch and crossing checks off because of the two clocks. The routed netlist against the RTL in one step got no answer in 3,592 s | proved | `make pnr-equiv-pg_cluster` |
-| equivalence of the routed netlist of the whole default cluster with its RTL, by the same two steps | the second step, the netlist of `make synth` that was laid out against the routed one, equivalent on revision 728547d in 31 s on 2 threads (its job run on its own after the first step had stopped). The first step, the RTL against that netlist, gave no answer in 3,465 s on 4 threads (9,614 registers without partner, no differing point named) | proved | `make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default EQ_JOBS=4` (missed, Known issues) |
+| equivalence of the routed netlist of the core with its RTL, the 12 RAM macros compared at their pins | equivalent on revision 6f13b37 in 122 s on 2 threads of a loaded machine, guided by the inner stages of the core's synthesis | proved | `make pnr-equiv-pg_core` |
+| equivalence of the routed netlist of the minimal cluster with its RTL, the 12 RAM macros compared at their pins, from the reset of both clock domains, in two steps (the RTL against the netlist that was laid out, that netlist against the routed one) | equivalent on revision 6f13b37 in 35 s and 5 s on 3 threads, the first step guided by the inner stages of the cluster's synthesis, glitch and crossing checks off because of the two clocks. Without the hints the first step left the multiply stage of the core undecided after 3,590 s, and a second run had no answer after 2,040 s | proved | `make pnr-equiv-pg_cluster` |
+| equivalence of the routed netlist of the whole default cluster with its RTL, by the same two steps | equivalent on revision 6f13b37 in 443 s (the RTL against the netlist of `make synth` that was laid out, guided by the inner stages of its synthesis) and 25 s (that netlist against the routed one) on 4 threads beside a CI run. Without the hints the first step gave no answer in 3,428 s | proved | `make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default EQ_JOBS=4` |
 
 Kernels at the default build (`make perf`, rows of `build/perf/kernels.txt`, on revision 956e0ca, whose RTL and kernel schedules are those of the release): cycles of the whole program on one core, fault-free, and the worst single operator fault that has a twin in the core, after engine repair (REPAIR_CFG.REBIND, reroute and split) and with the delay-only router without rebinding. FALLBACK_UNMARKED is zero in every case, and an empty fault map adds no cycle.
 
@@ -219,14 +219,12 @@ CI checks the kernel target itself in four runs, `kernel_target_fir16`, `kernel_
 | layout targets | the layout targets take BUILD as a path relative to the checkout, because the flow's include prefixes the current folder, and after a stage that the machine's out-of-memory handler killed a second call can find the stage's old log and skip the stage, so its log must be removed by hand |
 | CI time | the two-core run of revision 40fe660 took 2 hours 27 minutes and 277 minutes of CPU time, over the 90-minute aim and over the 120-minute limit of a CI run, so CI does not finish on a two-core machine of this kind. Even packed without a gap on two cores its CPU time takes about 139 minutes. Of it, coverage takes 40% (the two top-level coverage builds 45 minutes, 11.4 GB at the heterogeneous build's verilation, and their runs 55 minutes), the simulator runs 35%, the mutant rows 15% and the proofs 8%. Since that revision CI starts the coverage builds first, which moves their 35 minutes of build time off the end of the run, and adds `irq_remap_offer` and the `reset` test's STATE checks. On six cores the run of revision b671879 took 58 minutes. The half-hour aim on eight cores and the ten-minute aim are missed |
 | coverage at four builds | `make coverage` in CI merges the minimal and heterogeneous builds with the unit testbenches. The default build was measured once outside CI on revision 5ba2c78 (`make coverage COV_CONFIGS="default minimal hetero"`): alone 87.0% of lines and 84.9% of branches over its nine runs, and merged with the three others 97.3% and 96.3%, reaching the two front-end cover points that CI's builds miss. It costs about 59 minutes of CPU time (verilation at a peak of 6.7 GB), which the two-core CI time cannot take. The maximal build has a run list and was not measured. The fault plant's per-bit forces are the cause of the slow verilation (doc/verification.rst, Coverage): with every force the verilation of the heterogeneous build did not finish in 25 minutes wall, with operator forces only it took 414 s of CPU time. The larger coverage builds therefore carry operator forces only, so no coverage run of theirs plants a mux or path fault. `make test-verilator` keeps the whole plant at Verilator's -Os, and its larger builds are not known to finish verilating |
-| cover points not reached | 7 of 140 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`): a posted debug result acknowledged again after rst_n, which `debug_rst_n_result` gives in the simulator but whose coverage run was stopped after 30 minutes without an end, too long for CI, a duplicate pick refused for a faulty forwarding path, which `dup_fault_random` reaches at the heterogeneous build in the simulator while that build's coverage runs plant operator faults only, and five of the release. A full crossbar route FIFO, which the crossbar unit run reaches with some random initial states only, is listed too and was reached in the CI run on revision 5b91882. The five of the release are an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (`random1` reaches it at the default build, which CI's coverage does not build) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
+| cover points not reached | 7 of 143 cover points are not reached in CI and are listed in `dv/known_failures.txt` (`make coverage`): a posted debug result acknowledged again after rst_n, which `debug_rst_n_result` gives in the simulator but whose coverage run was stopped after 30 minutes without an end, too long for CI, a duplicate pick refused for a faulty forwarding path, which `dup_fault_random` reaches at the heterogeneous build in the simulator while that build's coverage runs plant operator faults only, and five of the release. A full crossbar route FIFO, which the crossbar unit run reaches with some random initial states only, is listed too and was reached in the CI run on revision 5b91882. The five of the release are an unrepairable operation in delay-only mode (no coverage run presents one), a full data FIFO in a transfer controller (no coverage run holds its drain back long enough), a program TCM request that waits for the port, a fetch repair after a wrong speculative next address (`random1` reaches it at the default build, which CI's coverage does not build) and a write address and a read address accepted on the AXI4-Lite port in the same cycle (no coverage run offers both at once). The last three belong to checkers that were bound in no top-level run before revision 4b70650. The forwarding-path wait of the router, in both modes, is reached by `router_split_memory_order` at the minimal build, which joined the coverage runs after the CI run on revision 5ba2c78 missed it in reroute mode. The CI run on revision 4ec3e82 reached 119 of 124 |
 | transfer abort and a silent target | an aborted transfer controller waits for every response it is owed, so a subordinate that never answers an accepted request holds boot before the global phase or the next election until reset. AXI4 requires an answer to every accepted request, and the interface specification states this as a requirement on the system. No time limit covers this wait |
 | host chains and repair runs at boot | a chain that the host starts before boot holds its core's repair port, so the core's guard and loads wait behind it, and a chain that outlasts BARRIER_LIMIT gets a healthy core stopped at the barrier and its task moved (CR-3 of the design review). The specification states this and asks software to let its chains and REPAIR_CTRL runs end before boot. An aborted chain raises no interrupt (CR-5), and software reads STATUS after the boot-done event. The starts of a known-answer check, a host self-test and a host rebinding are not checked against a busy engine or self-test unit, which ignore a start while busy. The engine of a master that lost its role can still be draining when a later boot or a host REPAIR_CTRL.REBIND starts that core's engine. This was reasoned about and judged unreachable for a boot, but is neither proved nor tested; where it happens, the start is lost and the core is stopped at the barrier or its run never ends |
-| debug commands beside a host self-test | RESUME, STEP, REG_READ and REG_WRITE of the debug port need the core halted with no boot running, but are not refused while a self-test or rebinding that the host started through REPAIR_CTRL runs on that core, as CTRL.START is (`doc/interface.rst`). A probe can so start a core whose issue packet the self-test unit drives, or write a register that the self-test writes. Found by reading the design; no test exercises it |
 | bounded proofs | the engine search at four units (12 cycles) and the crossbar's beat conservation (12 cycles) and response order (10 cycles) are bounded, because their PDR runs did not finish within several minutes. The debug crossing is proved without metastability, and its cover run (`make formal-debug_cover`, about 400 s of CPU time) is not part of CI |
 | mutants | No row is waived. The proofs of M25, M72, M82 and M83 show resets and a first assignment that no observation depends on (the reset of `ex1_pred_write_reg` in `pg_scoreboard.v`, of the halted flags in `pg_debug_tck.v` and of `access_done_reg` in `pg_core.v`, and the first assignment of `default_ops` in `pg_cluster.v`). They stay, because control state is reset. Every proof is made at a reduced size with modules cut out, and M84 at the host's initiator only. M25's proof took from 643 s to 954 s of the 1,800 s that a proof may take, depending on the load. The proofs use the project's miter flow (Yosys, SymbiYosys and ABC) and not eqy, which the requirements name, because the miter starts both copies from one free common state, while the eqy route starts them with their unreset registers at zero, as eqy would otherwise take an unknown start value of the original copy as matching any value of the mutated one. eqy proved the twelve earlier proof rows from that zero start, and the installed equivalence checker gives no verdict for these rows (`tools/README.rst`). M61 cannot come back, because its mask was taken out of the RTL after a proof from a zero start. The miter proof of that removal reaches no verdict on any scope that keeps the load-store unit. A one-off single-copy proof at 2, 4 and 6 units and the default mix, not kept in the repository, found that no select the mask cleared ever reaches a value (`doc/verification.rst`, History of the table) |
-| layout equivalence of the whole cluster | the routed netlist of the whole default cluster (revision 728547d) is proved equal to the netlist of `make synth` that was laid out, but that netlist was not proved equal to its RTL: the first step of `make pnr-equiv-pg_cluster PNR_CLUSTER_BUILD=default EQ_JOBS=4 EQ_WALL=3600` gave no answer within its budget and named no differing point, as the one-step check of the release's layout did. The core and the minimal cluster of the same RTL are proved equal to their RTL, and the synthesized default cluster passes the gate-level smoke and reset runs |
-| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 11,499 hold buffers (8,801 inserted after the clock tree and 2,698 in the repair after global routing, 7.8% of its cells, revision d5a5743), and the minimal cluster's 3,820 (2,846 and 974, 3.1%, revision 728547d) (`make pnr-report`). The whole default cluster carries 41,369 (32,835 and 8,534, 4.8%) with its 35 ps margin (revision 728547d, `pnr/pg_cluster/default.mk`) |
+| hold buffers | the virtual port clock has one latency for both corners, so input hold at WC is judged pessimistically. With 10 ps of hold uncertainty and a 15 ps repair margin, the core's layout carries 11,499 hold buffers (8,801 inserted after the clock tree and 2,698 in the repair after global routing, 7.8% of its cells, revision 6f13b37), and the minimal cluster's 4,546 (3,309 and 1,237, 3.7%, revision 6f13b37) (`make pnr-report`). The whole default cluster carries 36,374 (30,928 and 5,446, 4.2%) with its 35 ps margin (revision 6f13b37, `pnr/pg_cluster/default.mk`) |
 | tests of rules the specification states | after a bundle that is illegal for the target core the specification leaves the engine's choice free for three bundles, and the engine testbench checks the five bundles after it against the permutation and capability rules alone, so bundles four and five are not checked against the forwarding rule. The specification does not say when a register write takes effect, so `irq_remap_offer` takes the write response of REMAP as the point by which a move is complete. `debug_rst_n_result`, `irq_retake_offer` and `irq_remap_offer` are directed sweeps that give the same runs on every seed. `core_debug` places a breakpoint at a random offset from the bundle that issues, so a seed whose offsets are all 0 never stops at a breakpoint (seeds 102, 104 and 202 are listed) |
 | engine at basic-block entries | the first and third bundles of a loop body are rebound for the conservative case, but at a branch target the engine takes the bundles before it in address order, so the router may add waits there |
 | interrupts behind chained branches | an interrupt is taken only at a bundle boundary that is not directly after a branch or its first delay slot (`doc/isa.rst`), so a loop whose taken branches sit in each other's delay slots is never interrupted, and no time limit bounds the wait. Seed 104 of `irq_precise` in `make sweep` draws such a loop and is listed in `dv/known_failures.txt`, with the other six sweep seeds whose random programs cannot give the event their test waits for |

@@ -123,7 +123,7 @@ Outside CI:
 | `make test-full` | every top-level run at every build, the unit runs and the repair list (`dv/tests/repair_tests.txt`) at every build it names |
 | `make coverage COV_CONFIGS="minimal hetero default maximal"` | coverage at all four builds, two more than CI takes (known issues) |
 | `make synth-core`, `make synth-engine`, `make synth` | synthesis of one core, of one engine, and of the whole default cluster, timed at the ASAP7 slow corner at 2.5 ns (`syn/`) |
-| `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. The cluster is laid out at the minimal build (one core, two units, 32 registers), and `PNR_CLUSTER_BUILD=default` takes the whole default cluster with the settings of `pnr/pg_cluster/default.mk`, which took 1 hour 34 minutes on five threads of a loaded machine and 10.8 GB of memory. A second call goes on from the last finished stage |
+| `make pnr` | synthesis, then place and route of one core and of the cluster under the OpenROAD flow scripts on ASAP7 (`pnr/`), one block after the other, then `make pnr-report`, which prints each block's figures and fails on an unrouted net, a DRC violation or negative slack at either corner. The cluster is laid out at the minimal build (one core, two units, 32 registers), and `PNR_CLUSTER_BUILD=default` takes the whole default cluster with the settings of `pnr/pg_cluster/default.mk`, which took 13 minutes 24 seconds on five threads and 10.3 GB of memory on revision 6f13b37 (1 hour 34 minutes on a slower, loaded machine before). A second call goes on from the last finished stage |
 | `make pnr-equiv` | equivalence of each routed netlist with its RTL (`make pnr-equiv-pg_core`, `make pnr-equiv-pg_cluster`), each guided by the inner stages of the block's synthesis, the cluster from the reset and in two steps through the netlist that was laid out |
 | `make gate-smoke`, `make gate-reset` | the synthesized default cluster of `make synth` in simulation from unknown register values: the smoke test against the model, and every control output known after reset |
 | `make formal-debug_cover` | the cover run of the debug crossing's proof environment, which takes about 400 s of CPU time |

@@ -3,7 +3,8 @@ PNR_JOBS ?= 4
 PNR_STAGE ?= finish
 PNR_BLOCKS ?= pg_core pg_cluster
 
-# the whole default cluster takes an hour on four threads and 10 GB of memory,
+# the whole default cluster takes 10 GB of memory and from a quarter of an hour to
+# an hour and a half, depending on the machine,
 # so the cluster is laid out at the minimal build, synthesized by the same
 # recipe in a folder of its own. PNR_CLUSTER_BUILD=default takes the whole
 # cluster, which also reads pnr/pg_cluster/default.mk.
